@@ -1,0 +1,67 @@
+# Bideford-LBIST build targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+# Tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON ?= $(if $(wildcard .venv/bin/python),.venv/bin/python,python3)
+
+BUILD_DIR ?= build
+TOP := bdf_lbist_top
+BUILDS := small large
+LINT_CONFIG := rtl/lint/bdf_lint.vlt
+
+# Verilog-2005 keywords in .v files, SystemVerilog in checkers
+VERILATOR_LINT_FLAGS := --lint-only -Wall +1364-2005ext+v --top-module $(TOP)
+SLANG_FLAGS := -Wextra -Werror --top $(TOP) \
+	--map-keyword-version 1364-2005+$(CURDIR)/rtl/.../*.v
+ELAB_READ_FLAGS := --top $(TOP) --ignore-assertions
+
+# Files taken from elsewhere keep their own layout
+VERILOG_FILES = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.vh' \) \
+	-not -path '*/fixtures/*' | sort)
+
+export TMPDIR := /tmp
+export BDF_BUILD_DIR := $(abspath $(BUILD_DIR))
+
+.PHONY: ci lint elab test format format-check
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+# Run in order, also under make -j
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: $* build, verilator"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) $(LINT_CONFIG) -f rtl/bdf_lbist_$*.f
+	@echo "lint: $* build, slang"
+	$(SLANG) $(SLANG_FLAGS) -f rtl/bdf_lbist_$*.f
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab: $* build, yosys"
+	@mkdir -p $(BUILD_DIR)/elab
+	@rm -f $(BUILD_DIR)/elab/$*.log
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+		-p 'read_slang $(ELAB_READ_FLAGS) -f rtl/bdf_lbist_$*.f; script syn/elab.ys'
+	$(PYTHON) syn/elab_report.py $(BUILD_DIR)/elab/$*.log
+
+test:
+	@echo "test: pytest over dv, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m pytest dv
+
+format:
+	$(VERIBLE_FORMAT) --inplace --failsafe_success=false $(VERILOG_FILES)
+
+format-check:
+	$(VERIBLE_FORMAT) --inplace --verify --failsafe_success=false $(VERILOG_FILES)

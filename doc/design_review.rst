@@ -1,0 +1,111 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work started, by working concrete cases
+through it: ordinary operation, then limits, errors and mode changes, then the budgets.
+A second pass over the same plan added the last five rows. Each row gives the failing
+case, its severity, how the design answers it, and the test or run that covers it. A row
+whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Sampling ``cut_so`` after each period's pulse loses the cell at scan-out. A
+       two-cell chain capturing r0 and r1 returns r0 and a load bit, and every padded
+       chain returns one extra load bit.
+     - high
+     - Slice ``t`` is presented and sampled half a period before pulse ``t``, so slice 0
+       falls in the capture window after the last capture edge.
+     - ``dv/top`` single chain of two cells and unequal chains, every captured cell
+       checked through the MISR against the model.
+   * - Low-toggle hold on slice 0 repeats a stale value (the previous pattern's last
+       bit, a bypass bit, or X after power-on), so a re-run applies patterns that never
+       ran.
+     - high
+     - Slice 0 of every load is always taken, and every register feeding ``cut_si`` is
+       reset.
+     - ``dv/top`` fill tests compare the ``cut_si`` stream with the model at every hold
+       setting. The re-run comparison is not built yet.
+   * - The CPU on APB is scanned during a session. Pseudo-random bus cycles hit a
+       clear-on-write fail bit or a short ABORT key.
+     - high
+     - Every write is refused while busy except the full 32-bit ABORT key. Sticky bits
+       clear only when idle. Reads have no side effects.
+     - ``dv/top`` random APB traffic during a failing session.
+   * - Top-up INIT taking whole shift periods breaks the four-shift-cycle overhead.
+     - high
+     - The ring steps once per ``clk`` cycle during INIT, inside the window, and the
+       window is ``max(INIT, SE_PRE + slots + max(SE_POST, DIV/2))``.
+     - Not built yet (decompressor).
+   * - A TAP reset cannot reach the sequencer, and a reset in mid-handshake can pair a
+       request with another access's answer.
+     - high
+     - The TAP reset level crosses through an asynchronously set flop and a
+       synchronizer. The clk half never acknowledges a fallen request, and the TCK half
+       waits for the acknowledge to fall after a reset.
+     - Sequencer unit test for the TAP-reset abort rule. The TAP and bridge tests are not
+       built yet.
+   * - A golden-window read during a session waits for the session's end and stalls an
+       ABORT queued behind it.
+     - high
+     - The golden RAM is arbitrated cycle by cycle. Diagnosis owns it only on its one
+       prefetch cycle per interval.
+     - ``dv/top`` golden reads during a session. The TAP-side part is not built yet.
+   * - A runtime shift length shorter than the chains leaves captured X in far cells.
+     - medium
+     - There is no runtime shift length. ``MAX_CHAIN_LEN`` is the longest chain and
+       every load is that long.
+     - ``dv/top`` parameter sweep with unequal chains and random X sources.
+   * - A 16-bit encoding ring with four INIT cycles leaves too little slack for the 95%
+       first-solve target.
+     - high
+     - Encoding is measured in the reference configuration (32-bit ring) with the ring
+       filled before slice 0.
+     - Not built yet (decompressor and encoding run).
+   * - Mean toggle is about the average of load and response densities, so a response
+       near 50% gives 28% even at hold 7/8.
+     - high
+     - A 15/16 hold setting. The response density of the reference CUT is measured. A
+       miss is listed with its figure.
+     - Toggle measurement on the reference CUT (README).
+   * - One mask seed per BIST session blinds the same cells for the whole session.
+     - medium
+     - In BIST the dynamic mask enable comes from a list of up to eight X slices.
+     - Not built yet (dynamic masking).
+   * - A blanket two-cycle multicycle constraint on CUT ports hides that ``cut_si``
+       changes half a shift period before the pulse, a single-cycle path at ``DIV`` = 2.
+     - high
+     - The constraints time ``cut_si``, ``cut_so`` and ``cut_se`` as single-cycle paths
+       with input and output delays on every port, and have no multicycle exception.
+     - ``syn/bdf_lbist.sdc``. The layout run is not part of this release.
+   * - ``SE_POST`` delays the rise of scan enable but leaves it one cycle to settle before
+       shift pulse 0.
+     - medium
+     - Scan enable rises one cycle after the last capture slot, and shift pulse 0
+       follows at least ``SE_POST`` full cycles later.
+     - ``dv/units/occ`` and ``dv/top`` timing tests check the ``cut_se`` edges against the
+       pulse edges.
+   * - A CPU inside the CUT reads APB data (golden entries, sticky status) into its
+       flops at capture, so signatures depend on the golden table.
+     - high
+     - Parameter ``CPU_IN_CUT``. When set, the APB slave answers every access with fixed
+       values while ``cut_test_mode`` is high, and ``irq`` is held low.
+     - ``dv/top`` register test with ``CPU_IN_CUT`` set.
+   * - A decoding glitch between TAP states passes through Test-Logic-Reset and sets the
+       asynchronous TAP-reset flop, aborting a TAP-started session.
+     - medium
+     - The Test-Logic-Reset level is taken from a TCK flop, and only that flop and
+       ``trst_n`` drive the asynchronous set.
+     - Not built yet (TAP).
+   * - In top-up sessions the mask seed must also create the slice enables, so X cells
+       in eight slices need 40 equations in 32 unknowns and cannot be masked.
+     - high
+     - The X slice list forces the enable in top-up sessions too, so each X cell costs
+       one equation.
+     - Not built yet (dynamic masking).

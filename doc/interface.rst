@@ -1,0 +1,942 @@
+=====================================
+Bideford-LBIST interface specification
+=====================================
+
+Bideford-LBIST drives the scan chains of a circuit under test (CUT) either from an
+on-chip pattern generator or from tester channels, captures at speed in up to eight
+clock domains, and compacts the responses into a signature register that is compared
+with golden signatures on chip. This document gives everything that can be seen at the
+ports and in the registers, to the bit and to the clock cycle where it matters. A
+testbench and a reference model can be written from it alone.
+
+All cycle numbers refer to rising edges of ``clk``. An output that is "set at edge E"
+changes just after edge E and is stable during the cycle that follows. An input that is
+"sampled at edge E" is the value present just before edge E.
+
+Parameters
+==========
+
+Every structural size is a parameter of ``bdf_lbist_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large build
+     - Small build
+     - Range
+   * - ``NUM_CHAINS``
+     - internal scan chains
+     - 512
+     - 32
+     - 1 to 512
+   * - ``MAX_CHAIN_LEN``
+     - longest chain of the CUT, the length ``L`` of every load
+     - 1024
+     - 256
+     - 2 to 4096
+   * - ``NUM_CHANNELS``
+     - tester channels in and out
+     - 16
+     - 2
+     - 1 to 16
+   * - ``NUM_DOMAINS``
+     - capture clock domains
+     - 8
+     - 2
+     - 1 to 8
+   * - ``PRPG_WIDTH``
+     - ring generator, seeds, toggle and mask LFSRs
+     - 64
+     - 32
+     - 16 to 64
+   * - ``MISR_WIDTH``
+     - signature register and golden entries
+     - 64
+     - 32
+     - 16 to 64
+   * - ``NUM_SESSIONS``
+     - entries in the session list
+     - 8
+     - 4
+     - 1 to 8
+   * - ``NUM_SEEDS``
+     - entries in the seed table
+     - 32
+     - 8
+     - 1 to 64
+   * - ``GOLDEN_DEPTH``
+     - golden signature entries
+     - 256
+     - 32
+     - 1 to 1024
+   * - ``NUM_TP_CTRL``
+     - control point enables
+     - 64
+     - 16
+     - 0 to 256
+   * - ``NUM_TP_OBS``
+     - observe point enables
+     - 64
+     - 16
+     - 0 to 256
+   * - ``CPU_IN_CUT``
+     - the APB master is part of the CUT
+     - 0
+     - 0
+     - 0 or 1
+
+The reference configuration used for the coverage, toggle and encoding figures is 64
+chains with ``MAX_CHAIN_LEN`` 128, 4 channels, 4 domains, ``PRPG_WIDTH`` and
+``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe points.
+
+Legal region
+------------
+
+Chain ``c`` is fed by entry ``c`` of the phase shifter table of width ``PRPG_WIDTH``.
+The table certifies a channel separation ``SEP(W, b)`` for its first ``2^b`` entries
+(``b`` = 0 to 9, capped at 4096). A configuration is legal only if
+
+``MAX_CHAIN_LEN <= SEP(PRPG_WIDTH, ceil(log2(NUM_CHAINS)))``
+
+and every other parameter is inside its range. Elaboration of an illegal configuration
+fails: the top instantiates a module that does not exist, named
+``bdf_illegal_configuration``, so every simulator and synthesis tool stops with an error
+that names it. ``SEP`` is 4096 for every width of 24 or more, so all chain counts and
+lengths are legal there. Below 24 bits the limit falls as chains are added (for example
+``SEP(16, 5)`` is 511 and ``SEP(16, 9)`` is 31).
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - functional clock, 64 MHz, also the capture clock of every CUT domain
+   * - ``rst_n``
+     - in
+     - 1
+     - async
+     - power-on reset, active low, released through a synchronizer
+   * - ``PSEL`` ``PENABLE`` ``PWRITE``
+     - in
+     - 1
+     - clk
+     - APB4 control
+   * - ``PADDR``
+     - in
+     - 16
+     - clk
+     - byte address, bits 1:0 ignored
+   * - ``PWDATA``
+     - in
+     - 32
+     - clk
+     - write data
+   * - ``PSTRB``
+     - in
+     - 4
+     - clk
+     - byte strobes
+   * - ``PPROT``
+     - in
+     - 3
+     - clk
+     - ignored
+   * - ``PREADY`` ``PSLVERR``
+     - out
+     - 1
+     - clk
+     - APB4 response
+   * - ``PRDATA``
+     - out
+     - 32
+     - clk
+     - read data, zero when ``PREADY`` is low or the access is a write
+   * - ``tck`` ``tms`` ``tdi``
+     - in
+     - 1
+     - tck
+     - IEEE 1149.1 test access port, 16 MHz
+   * - ``trst_n``
+     - in
+     - 1
+     - async
+     - TAP reset, active low
+   * - ``tdo`` ``tdo_en``
+     - out
+     - 1
+     - tck
+     - test data out and its output enable, both change on the falling edge of ``tck``
+   * - ``chan_in``
+     - in
+     - ``NUM_CHANNELS``
+     - clk
+     - tester channels into the block
+   * - ``chan_out``
+     - out
+     - ``NUM_CHANNELS``
+     - clk
+     - tester channels out of the block
+   * - ``chan_strobe``
+     - out
+     - 1
+     - clk
+     - high in each cycle at whose end ``chan_in`` is sampled and during which ``chan_out`` is valid
+   * - ``cut_si``
+     - out
+     - ``NUM_CHAINS``
+     - clk
+     - scan-in of each chain
+   * - ``cut_so``
+     - in
+     - ``NUM_CHAINS``
+     - clk
+     - scan-out of each chain
+   * - ``cut_se``
+     - out
+     - ``NUM_DOMAINS``
+     - clk
+     - scan enable per domain, high to shift
+   * - ``cut_clk``
+     - out
+     - ``NUM_DOMAINS``
+     - clk
+     - gated clock per domain
+   * - ``cut_test_mode``
+     - out
+     - 1
+     - clk
+     - high from test entry until the exit handshake releases the CUT
+   * - ``cut_tp_ctrl_en``
+     - out
+     - ``max(1, NUM_TP_CTRL)``
+     - clk
+     - control point enables
+   * - ``cut_tp_obs_en``
+     - out
+     - ``max(1, NUM_TP_OBS)``
+     - clk
+     - observe point enables
+   * - ``rst_req``
+     - out
+     - 1
+     - clk
+     - request to the reset controller to reset the CUT
+   * - ``rst_ack``
+     - in
+     - 1
+     - async
+     - acknowledge from the reset controller, synchronized by two flops
+   * - ``irq``
+     - out
+     - 1
+     - clk
+     - interrupt, level, the OR of enabled sticky status bits
+
+When ``NUM_TP_CTRL`` or ``NUM_TP_OBS`` is zero, the matching port is one bit wide and
+held low.
+
+Every ``cut_clk[d]`` leaves the block through a latch-based clock gate whose enable is a
+registered signal. A pulse "at edge E" means that ``cut_clk[d]`` rises with ``clk`` at
+edge E and falls with it half a cycle later. In mission mode every gate is open, so
+``cut_clk`` follows ``clk``.
+
+Clocks and resets
+=================
+
+``clk`` and ``tck`` are asynchronous to each other. The only crossings are the bridge
+request from the TAP side (a four-phase handshake through two-flop synchronizers, data
+held stable while the request is high) and the TAP reset level described under Abort.
+
+``rst_n`` resets every register of the clk side, including all configuration, results
+and status. Its effect on the outputs is immediate, and lasts while it is low:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value while ``rst_n`` is low and after its release until a run starts
+   * - ``cut_clk``
+     - follows ``clk`` (gates open)
+   * - ``cut_se``, ``cut_si``, ``cut_test_mode``, ``cut_tp_*``
+     - low
+   * - ``rst_req``, ``irq``, ``chan_out``, ``chan_strobe``
+     - low
+   * - ``PREADY``, ``PSLVERR``, ``PRDATA``
+     - low; no APB access is accepted
+
+The block resumes accepting APB accesses at the second edge after ``rst_n`` rises
+(the synchronizer's release). An access whose setup phase is in the first cycle after
+that completes normally. ``rst_n`` must be part of the chip's cold reset, because it
+drops test mode at once and is therefore itself a reset of the CUT. A clk-side reset
+also makes an access in flight on the bridge complete with its error flag set.
+
+``trst_n`` resets the TAP side only: the TAP controller goes to Test-Logic-Reset, every
+SIB closes, ``tdo_en`` goes low and a bridge request in flight is dropped. Its effect on
+the clk side is given under Abort. The functional reset that the block requests at the
+end of a run never reaches the block's own registers, so results survive it.
+
+Register map
+============
+
+The register file is a 32-bit APB4 slave. The TAP bridge reaches the same registers at
+the same addresses. Addresses not listed, entries past a parameter (for example session
+5 of a four-session build, a seed past ``NUM_SEEDS``, a static mask word past
+``NUM_CHAINS``, a golden past ``GOLDEN_DEPTH``) and the reserved words of an entry are
+unmapped. Bits not listed read as zero and ignore writes.
+
+Access behaviour
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``PREADY``
+     - ``PSLVERR``
+     - Effect
+   * - read of a mapped register outside the golden window
+     - second cycle of the access phase (one wait state)
+     - 0
+     - data returned, nothing changes
+   * - read of the golden window
+     - after 2 to 4 wait states
+     - 0
+     - data returned, nothing changes
+   * - write of an RW register while idle
+     - one wait state (golden window: 2 to 4)
+     - 0
+     - bytes with ``PSTRB`` set are written
+   * - write to a read-only register or an unmapped address
+     - one wait state
+     - 1
+     - nothing changes
+   * - read of an unmapped address
+     - one wait state
+     - 1
+     - ``PRDATA`` is zero
+   * - any write while the block is busy, except the ABORT key
+     - one wait state
+     - 1
+     - nothing changes
+   * - write to ``CTRL`` of a word other than a key, or with ``PSTRB`` other than ``4'b1111``
+     - one wait state
+     - 1
+     - nothing changes
+   * - START key while busy
+     - one wait state
+     - 1
+     - nothing changes
+   * - ABORT key while idle
+     - one wait state
+     - 0
+     - nothing changes
+
+When ``CPU_IN_CUT`` is 1, the APB master is assumed to be scanned with the CUT, so its
+read data must not depend on the block's state. While ``cut_test_mode`` is high every
+APB access then completes with no wait state, ``PRDATA`` zero and ``PSLVERR`` low, and
+has no effect, and ``irq`` is held low. Results stay readable through the TAP and over
+APB once the run has ended. With ``CPU_IN_CUT`` at 0, APB behaves the same in and out of
+test mode.
+
+The block is busy from the edge that accepts START until the exit handshake has ended
+(``STATUS.busy``). The same rules apply to the bridge, which gets an error flag where
+APB gets ``PSLVERR``. Sticky bits can therefore be cleared only while idle, and no
+register changes when it is read.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0xBDF00100
+     - block identification
+   * - 0x0004
+     - ``PARAM0``
+     - RO
+     - build
+     - [15:0] ``NUM_CHAINS``, [23:16] ``NUM_CHANNELS``, [31:24] ``NUM_DOMAINS``
+   * - 0x0008
+     - ``PARAM1``
+     - RO
+     - build
+     - [15:0] ``MAX_CHAIN_LEN``, [23:16] ``PRPG_WIDTH``, [31:24] ``MISR_WIDTH``
+   * - 0x000C
+     - ``PARAM2``
+     - RO
+     - build
+     - [7:0] ``NUM_SESSIONS``, [15:8] ``NUM_SEEDS``, [31:16] ``GOLDEN_DEPTH``
+   * - 0x0010
+     - ``PARAM3``
+     - RO
+     - build
+     - [15:0] ``NUM_TP_CTRL``, [31:16] ``NUM_TP_OBS``
+   * - 0x0020
+     - ``CTRL``
+     - WO
+     - 0
+     - command keys, reads as zero
+   * - 0x0024
+     - ``RUN_CFG``
+     - RW
+     - 0
+     - [3:0] ``SESSIONS``, the number of sessions run, starting at session 0
+   * - 0x0028
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] busy, [1] test mode, [2] started from the TAP, [3] ``rst_req``, [6:4] current session, [11:8] sequencer state
+   * - 0x002C
+     - ``STICKY``
+     - RW1C
+     - 0
+     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout
+   * - 0x0030
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - [5:0] enables, one per ``STICKY`` bit
+   * - 0x0034
+     - ``ERROR_INFO``
+     - RO
+     - 0
+     - [7:0] configuration error code, [10:8] its session, [13:12] abort source
+   * - 0x0038
+     - ``PATTERN_LIVE``
+     - RO
+     - 0
+     - [23:0] index of the load in progress within the current session
+   * - 0x0040
+     - ``SHIFT_CFG``
+     - RW
+     - 0x0110
+     - [1:0] ``DIV`` select (0: 2, 1: 4, 2: 8), [7:4] ``SE_PRE``, [11:8] ``SE_POST``
+   * - 0x0044
+     - ``TIMEOUT``
+     - RW
+     - 0
+     - [23:0] run timeout in units of 1024 cycles, zero for none
+
+Command keys written to ``CTRL``: START is 0x53545254 and ABORT is 0x41425254. START
+starts a run of sessions 0 to ``SESSIONS`` - 1. The sequencer states shown in
+``STATUS`` are 0 idle, 1 check, 2 enter, 3 setup, 4 run, 5 drain, 6 stop, 7 request,
+8 release, 9 wait. Abort sources are 0 none, 1 ABORT key, 2 TAP reset, 3 timeout.
+``ERROR_INFO`` is cleared when a START is accepted. ``irq`` is registered and follows
+``STICKY & IRQ_EN`` one cycle later.
+
+Session list
+------------
+
+Session ``s`` occupies 16 words at 0x0400 + 0x40 * ``s``. All words are RW and reset to
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``SESS_CTRL``
+     - [1:0] mode (0 BIST, 1 top-up, 2 diagnostic re-run), [15:8] domain set, [18:16] fill (0 off, 1 hold 1/2, 2 hold 3/4, 3 hold 7/8, 4 hold 15/16), [20] dynamic masking, [30:24] ``INIT``
+   * - 0x04
+     - ``PATTERNS``
+     - [23:0] ``N``, patterns in the session
+   * - 0x08
+     - ``RESEED``
+     - [23:0] ``R``, reseed interval in patterns, zero for no reseed after the first
+   * - 0x0C
+     - ``CHECKPOINT``
+     - [23:0] ``K``, interval length in patterns, zero for one interval
+   * - 0x10
+     - ``BASES``
+     - [5:0] seed base, [25:16] golden base
+   * - 0x14
+     - ``PULSE_COUNT``
+     - [2d+1:2d] ``COUNT_d`` - 1 for domain ``d``
+   * - 0x18
+     - ``PULSE_START``
+     - [4d+3:4d] ``START_d`` for domain ``d``
+   * - 0x1C, 0x20
+     - ``MASK_SEED_LO``, ``_HI``
+     - mask LFSR seed, bits above ``PRPG_WIDTH`` ignored
+   * - 0x24 to 0x30
+     - ``XSLICE0`` to ``XSLICE3``
+     - two X slice entries per word, entry ``2i`` in [15:0] and ``2i+1`` in [31:16] of word ``i``; each entry is [12:0] slice index and [15] valid
+   * - 0x34
+     - ``DIAG``
+     - [2:0] target session, [31:16] target interval (diagnostic re-run only)
+
+Offsets 0x38 and 0x3C are unmapped. Domain bits at or above ``NUM_DOMAINS`` are stored
+and checked at START.
+
+Result records
+--------------
+
+Session ``s`` has a read-only record of 8 words at 0x0800 + 0x20 * ``s``. Every record
+is cleared when a START passes the configuration check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``RES_STATUS``
+     - [0] ran to its end, [1] an interval failed, [2] the run was aborted or timed out during this session
+   * - 0x04
+     - ``FAIL_INTERVAL``
+     - [15:0] first failing interval
+   * - 0x08
+     - ``FAIL_PATTERN``
+     - [23:0] last pattern of the first failing interval
+   * - 0x0C, 0x10
+     - ``FAIL_SIG_LO``, ``_HI``
+     - signature observed in the first failing interval
+   * - 0x14, 0x18
+     - ``LAST_SIG_LO``, ``_HI``
+     - signature of the last interval completed
+   * - 0x1C
+     - ``INTERVALS``
+     - [15:0] intervals completed and compared
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Address of entry ``i``
+     - Access
+     - Contents
+   * - seed table
+     - 0x1000 + 8 * ``i`` (low word), + 4 (high word)
+     - RW
+     - ``PRPG_WIDTH``-bit seed
+   * - static chain mask
+     - 0x2000 + 4 * ``i``
+     - RW
+     - bit ``j`` masks chain 32 * ``i`` + ``j``
+   * - control point enables of session ``s``
+     - 0x3000 + 0x40 * ``s`` + 4 * ``i``
+     - RW
+     - bit ``j`` is ``cut_tp_ctrl_en[32 * i + j]``
+   * - observe point enables of session ``s``
+     - 0x3020 + 0x40 * ``s`` + 4 * ``i``
+     - RW
+     - bit ``j`` is ``cut_tp_obs_en[32 * i + j]``
+   * - golden table
+     - 0x4000 + 8 * ``i`` (low word), + 4 (high word)
+     - RW
+     - ``MISR_WIDTH``-bit golden signature
+
+The golden table is a single-port RAM. Its contents are not reset and are undefined
+until written. The other tables are registers reset to zero. The high word of a seed, a
+golden entry and the mask seed is mapped at every width, and bits at or above the width
+read as zero. Test-point words past ``NUM_TP_CTRL`` or ``NUM_TP_OBS`` bits are unmapped,
+so all of them are when the count is zero.
+
+Sessions and the configuration check
+====================================
+
+A run executes sessions 0 to ``SESSIONS`` - 1 in order. The sequencer reads each
+session's fields when the session starts, so a session's fields cannot change while it
+runs (every write is refused while busy anyway).
+
+Before test mode is entered, START checks the global fields and then every session of
+the run in order. The first failing check stops the run: ``STICKY`` bit 4 is set,
+``ERROR_INFO`` holds the code and the session (zero for global codes), busy falls and no
+CUT-side output changes. ``STICKY.done`` is not set by a configuration error. The check takes at most 8 + 8 * ``SESSIONS`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check, in this order
+   * - 1
+     - ``SESSIONS`` is zero or greater than ``NUM_SESSIONS``
+   * - 2
+     - ``DIV`` select is 3
+   * - 3
+     - ``SE_PRE`` is zero
+   * - 4
+     - ``SE_POST`` is zero
+   * - 5
+     - mode is 3, or a mode that this release does not run (top-up and diagnostic re-run, see Known limitations in the README)
+   * - 6
+     - ``N`` is zero
+   * - 7
+     - the domain set is empty or names a domain at or above ``NUM_DOMAINS``
+   * - 8
+     - for a domain in the set, ``START_d`` + ``COUNT_d`` is greater than 16
+   * - 9
+     - BIST only: seed base + seeds used is greater than ``NUM_SEEDS``, where seeds used is 1 if ``R`` is zero and ceil(``N`` / ``R``) otherwise
+   * - 10
+     - golden base + intervals is greater than ``GOLDEN_DEPTH``, where intervals is 1 if ``K`` is zero and ceil(``N`` / ``K``) otherwise
+   * - 11
+     - fill is greater than 4
+   * - 12
+     - top-up only: ``INIT`` is greater than 64
+   * - 13
+     - dynamic masking on and a valid X slice entry has an index of ``MAX_CHAIN_LEN`` or more
+
+A session of ``N`` patterns has ``N`` + 1 loads. Load ``j`` applies pattern ``j`` and
+unloads the response to pattern ``j`` - 1. Load 0 unloads whatever the chains held, so
+the MISR does not change during it. Load ``N`` applies filler that is never captured.
+
+Pattern timeline
+================
+
+Symbols: ``L`` = ``MAX_CHAIN_LEN``; ``DIV`` = 2, 4 or 8; ``H`` = ``DIV`` / 2;
+``NSLOT`` = the largest ``START_d`` + ``COUNT_d`` over the domains in the session's set;
+``INIT_eff`` = ``INIT``, or ceil(``PRPG_WIDTH`` / ``NUM_CHANNELS``) when ``INIT`` is
+zero.
+
+The capture window between two loads lasts
+
+``WN = max(SE_PRE + NSLOT + max(SE_POST, H), INIT_eff)`` cycles in a top-up session and
+``WN = SE_PRE + NSLOT + max(SE_POST, H)`` cycles otherwise,
+
+and the pattern period, from one load's first shift pulse to the next load's, is exactly
+``L * DIV + WN`` cycles. Nothing else adds a cycle. In the reference configuration at
+``DIV`` = 2 with ``SE_PRE`` = ``SE_POST`` = 1 and three domains of two pulses in slots 0
+to 3, ``WN`` is 6 cycles.
+
+Within one load, with ``P(t)`` the edge of shift pulse ``t`` and ``W0`` = ``P(L-1)`` +
+``DIV`` the first edge of the window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Edge
+     - Notes
+   * - shift pulse ``t`` on every domain
+     - ``P(t) = P(0) + t * DIV``
+     - ``t`` = 0 to ``L`` - 1, domains outside the set included
+   * - ``cut_si`` set to slice ``t``
+     - ``P(t) - H``
+     - stable until ``P(t+1) - H``
+   * - ``cut_so`` sampled as unload slice ``t``
+     - ``P(t) - H``
+     - never on a pulse edge
+   * - ring and toggle LFSR step to state ``t + 1``
+     - ``P(t) - H``
+     - the edge that presents slice ``t``; top-up takes a channel word at the same edge
+   * - ``cut_se[d]`` falls, domains in the set
+     - ``W0``
+     - domains outside the set keep ``cut_se`` high
+   * - capture slot ``k``
+     - ``W0 + SE_PRE + k``
+     - ``k`` = 0 to ``NSLOT`` - 1
+   * - capture pulse of domain ``d``
+     - slots ``START_d`` to ``START_d + COUNT_d - 1``
+     - domains in the set only, consecutive cycles
+   * - ``cut_se[d]`` rises
+     - ``W0 + SE_PRE + NSLOT``
+     - at least ``SE_POST`` full cycles before the next shift pulse
+   * - next load's shift pulse 0
+     - ``W0 + WN``
+     -
+   * - reseed (BIST)
+     - ``W0``
+     - ring and toggle LFSR take the next seed, used from slice 0 of the next load
+   * - interval snapshot and compare
+     - ``W0 + 1``, ``W0 + 2``
+     - after the last slice of the unload has reached the MISR
+   * - golden prefetch
+     - ``W0 + 2``
+     - one RAM read, only in windows that start an interval
+   * - top-up: mask seed taken, ring cleared and INIT word 0 injected
+     - ``W0 + WN - H - 1 - INIT_eff``
+     - the ring state after the load's last step becomes the mask seed
+   * - top-up: INIT word ``i``
+     - ``W0 + WN - H - 1 - INIT_eff + i``
+     - ``i`` = 0 to ``INIT_eff`` - 1, the last one two cycles before slice 0 is presented
+
+Unload slice 0 is therefore sampled at ``W0 + WN - H``, which is at least one cycle
+after the last capture edge, and ``cut_si`` changes half a shift period away from every
+shift pulse. The block keeps ``cut_si`` and ``cut_so`` one full ``clk`` cycle away from
+every pulse edge at ``DIV`` = 2, so both are single-cycle paths that must meet setup and
+hold against the CUT clock tree. The timing constraints in ``syn/`` say so and contain
+no multicycle exception on these ports.
+
+``chan_strobe`` is low in BIST sessions. In a top-up session it is high in the cycle
+before every edge that takes a channel word: the ``INIT_eff`` edges of each window and
+one edge per shift period of each load.
+
+Session lead-in, gap and tail
+-----------------------------
+
+Each session begins with a lead-in that has the timing of a window without capture: no
+``cut_clk`` pulse, every ``cut_se`` high, and the reseed or INIT events at their window
+offsets. The first shift pulse follows at least ``WN`` cycles after the lead-in starts.
+After the session's last load (the filler) comes a tail of at least 4 cycles, with no
+pulse and ``cut_se`` high, in which the last interval is compared. The next session's
+control and observe point enables are applied at the start of its lead-in, while every
+clock is stopped.
+
+Test entry
+----------
+
+After the configuration check passes, the block enters test mode in this order, one
+step per cycle: every clock gate closes (the last mission pulse of ``cut_clk`` is at the
+edge where the gate enables fall); ``cut_test_mode`` rises and the enables of session 0
+are applied; every ``cut_se`` rises. Session 0's lead-in follows.
+
+Pattern generation
+==================
+
+Ring generator
+--------------
+
+The ring generator has ``W`` = ``PRPG_WIDTH`` stages. Its polynomial is
+``p(x) = x^W + sum c_i x^i``, the primitive polynomial of degree ``W`` with the fewest
+terms, and among those the lexicographically smallest, listed in
+``rtl/include/bdf_poly_table.vh``. One step maps state ``s`` to ``s'``:
+
+* ``s'[0] = s[W-1] ^ inj[0]``
+* ``s'[i] = s[i-1] ^ (c_i & s[W-1]) ^ inj[i]`` for ``i`` = 1 to ``W`` - 1
+
+``inj`` is zero except in top-up sessions, where channel ``k`` of ``n`` =
+``NUM_CHANNELS`` is XORed into stage ``floor((2k+1) * W / (2n))``. The transition
+matrix is the companion matrix of ``p(x)``. The MISR, the toggle LFSR and the mask LFSR
+use the same step at their own width, the MISR with its input vector in place of
+``inj``.
+
+Phase shifter
+-------------
+
+Chain ``c`` receives ``PS_c(s) = parity(TAP(W, c) & s)``, where ``TAP(W, c)`` is entry
+``c`` of the generated table ``rtl/include/bdf_ps_table.vh``. Slice ``t`` of a load is
+the vector of ``PS_c`` over all chains, computed from ring state ``S(t)``.
+
+BIST sessions
+-------------
+
+At the session's lead-in the ring takes ``seed[B]``, with ``B`` the seed base. The ring
+then steps once per shift period, so ``S(j, t+1)`` = step(``S(j, t)``) and ``S(j+1, 0)``
+= step(``S(j, L-1)``), except that before load ``j`` (0 < ``j`` < ``N``) with ``j`` a
+multiple of ``R`` (``R`` > 0) the ring takes ``seed[B + j / R]`` instead. The filler
+load ``N`` is never reseeded.
+
+Low-toggle fill
+---------------
+
+The toggle LFSR has ``PRPG_WIDTH`` stages and the same polynomial as the ring. Whenever
+the ring takes a seed ``s``, the toggle LFSR takes ``T`` with ``T[i] = s[W-1-i]`` for
+every ``i`` and then bit 0 forced to 1. It steps exactly when the ring steps, so
+``T(j, t)`` pairs with ``S(j, t)``. With fill setting ``k`` (1 to 4) chain ``c`` takes a
+new bit in slice ``t`` only when
+
+``take(c, t) = AND over i < k of T(j, t)[(c + i * floor(W/4)) mod W]``
+
+is 1, and otherwise repeats its previous bit. Slice 0 of every load is always taken, and
+fill is ignored in top-up sessions. The value on ``cut_si[c]`` in slice ``t`` is
+``PS_c(S(j, t))`` when taken and the value of slice ``t - 1`` otherwise.
+
+Top-up sessions and the decompressor
+------------------------------------
+
+In a top-up session the ring is cleared and filled from the channels before every load,
+including the first. ``INIT_eff`` words are injected into the ring, one per cycle,
+starting from the zero state, and then one word per shift period during the load. Load
+``j`` thus consumes ``INIT_eff + L`` channel words, and ``S(j, 0)`` is the state after
+the first ``INIT_eff`` of them. The state after the load's last step becomes the mask
+seed for the unload of the response to that pattern.
+
+Loading and unloading a chain
+-----------------------------
+
+Slice ``t`` enters a chain at shift pulse ``t``. After a full load, cell ``i`` of a chain
+(cell 0 next to ``cut_si``) holds slice ``L - 1 - i``. A chain of ``l`` cells shorter
+than ``L`` therefore discards the first ``L - l`` slices. Unload slice ``t`` of a chain
+of ``l`` cells is the captured value of cell ``l - 1 - t`` for ``t < l``, and the load
+slice ``t - l`` of the load in progress for ``t >= l``, which is deterministic and never
+X.
+
+X masking
+=========
+
+Chain ``c`` in unload slice ``t`` is masked when ``static[c]`` is set, or dynamic
+masking is on and ``sel(c, t) & en(t)`` is 1. A masked chain contributes a zero.
+
+The mask LFSR has ``PRPG_WIDTH`` stages and the ring's polynomial. It takes its seed at
+the start of every unload and steps once per shift period, so slice ``t`` uses
+``M(t)``, the state after ``t`` steps. ``sel(c, t) = PS_c(M(t))``, with the phase
+shifter table of the ring. In BIST sessions the seed is the session's mask seed and
+``en(t)`` is 1 exactly when ``t`` equals a valid X slice entry. In top-up sessions the
+seed is the per-pattern mask seed and ``en(t)`` is 1 when ``t`` equals a valid X slice
+entry or when ``M(t)[W-1] & M(t)[W-2] & M(t)[W-3]`` is 1. Dynamic masking is not built
+in this release, so only the static mask takes effect.
+
+Compactor and MISR
+==================
+
+Chain ``c`` feeds the MISR inputs of column ``col(c)``, a set of one or three distinct
+input positions of the ``M`` = ``MISR_WIDTH``-bit MISR:
+
+* for ``c < M``, ``col(c) = {c}``
+* for ``c >= M``, let ``q = floor((c - M) / M)`` and ``r = (c - M) mod M``; with
+  ``(a, b)`` the ``q``-th entry (from 0) of the list ``G(M)`` below,
+  ``col(c) = {r, (r + a) mod M, (r + a + b) mod M}``
+
+``G(M)`` lists the triples ``(a, b, M - a - b)`` with all three at least 1 and not all
+equal, keeping only those that are lexicographically smallest among their three
+rotations ``(a, b, e)``, ``(b, e, a)``, ``(e, a, b)``, in lexicographic order of
+``(a, b)``. Every column has odd weight and no two chains share a column, so an error in
+one chain, or in two chains in one slice, always reaches the MISR.
+
+MISR input bit ``i`` in a slice is the XOR of the masked unload bits of every chain whose
+column contains ``i``. For each slice of an unload other than load 0's, the MISR steps:
+``m' = step(m) ^ in``. The MISR is cleared at the start of each session and after every
+interval.
+
+Intervals, goldens and results
+------------------------------
+
+Interval ``i`` holds patterns ``i * K`` to ``min((i+1) * K, N) - 1`` (one interval of
+all ``N`` when ``K`` is zero), whose responses are unloaded in loads ``i * K + 1`` to
+``min((i+1) * K, N)``. When the last of those unloads has reached the MISR, the MISR is
+copied to the interval signature and cleared, and the signature is compared with golden
+entry golden base + ``i``. On the first mismatch of the session, the result record
+takes the interval, its last pattern and the signature, and ``STICKY.fail`` is set. Every
+completed interval updates ``LAST_SIG`` and ``INTERVALS``. A reseed and an interval end
+in the same window both take effect, and neither delays the other.
+
+Exit, abort and timeout
+=======================
+
+Exit handshake
+--------------
+
+After the last session's tail, or after an abort or timeout takes effect, the block
+leaves test state in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Edge
+     - Outputs
+   * - stop
+     - ``X``
+     - every ``cut_se`` low; clocks already stopped
+   * - request
+     - ``X + 1``
+     - ``rst_req`` high
+   * - release
+     - ``Y``, the first edge at which the synchronized ``rst_ack`` is high
+     - ``cut_test_mode`` low, ``cut_tp_*`` low, every gate open
+   * - end request
+     - ``Y + 1``
+     - ``rst_req`` low
+   * - idle
+     - the first edge at which the synchronized ``rst_ack`` is low again
+     - busy low, ``STICKY.done`` set with fail, aborted or timeout as they apply
+
+If ``rst_ack`` does not rise within 65536 cycles of ``rst_req`` rising, or does not fall
+within 65536 cycles of ``rst_req`` falling, ``STICKY`` bit 5 is set and the block keeps
+waiting with its clocks as they are. It never leaves test state any other way than
+through ``rst_ack`` or ``rst_n``.
+
+Abort
+-----
+
+An abort comes from the ABORT key (APB or bridge), from the timeout, or from a TAP reset
+when the run was started through the TAP. It takes effect at the next pattern boundary:
+the end of the load in progress, or the end of the capture window in progress, so no
+shift period and no capture pulse is ever cut short. The block then runs the exit
+handshake. The session in progress gets ``RES_STATUS`` bit 2, and ``STICKY`` gets bit 2
+for an ABORT key or a TAP reset and bit 3 for a timeout, with ``ERROR_INFO`` giving the
+source. When the abort stops a session after its filler load, the session has run to its
+end, so it gets bit 0 and not bit 2, and the sessions after it are not run. When the abort
+stops a session after a load whose unload closes an interval, that interval is still
+compared in the tail. An abort during the configuration check ends the run without
+entering test mode and without a configuration error, with ``STICKY`` bits 0 and 2 (or
+0 and 3) and the abort source set. An abort during the exit handshake is ignored.
+
+The sequencer decides at two points per pattern. At the cycle before slice edge
+``P(L-1) - H`` of a load, a pending abort turns the following window into the tail, so the
+load just shifted is unloaded but never captured again. At the cycle before edge
+``P'(0) - H - 1`` of the next load, a pending abort ends the session without starting that
+load. An ABORT key that completes at least 4 cycles before a decision point takes effect
+there. One that completes closer may take effect there or at the next point.
+
+The timeout counts from the accepted START. When ``TIMEOUT`` is non-zero and
+``TIMEOUT * 1024`` cycles have passed, the run is aborted as above.
+
+The TAP reset level is high while ``trst_n`` is low or the TAP controller is in
+Test-Logic-Reset. It is taken from a flop of the TAP side, so a decoding glitch between
+two TAP states cannot set it, and it reaches the clk side through an asynchronously set
+flop and a two-flop synchronizer. A run started over APB ignores it.
+
+Collisions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - APB and bridge access in the same cycle
+     - APB is performed first and the bridge access in the next cycle; both complete
+   * - APB or bridge access to the golden window and the golden prefetch in one cycle
+     - the prefetch wins that cycle, the access waits; an access never waits more than 4 cycles in total
+   * - START and ABORT keys in the same cycle from the two masters
+     - the APB key is performed first, then the bridge key under the rules above
+   * - ABORT key during a capture window
+     - the window completes with every pulse, then the exit runs
+   * - reseed and interval end in one window
+     - both happen; the reseed at ``W0`` and the compare at ``W0 + 2``
+   * - TAP reset during a bridge access
+     - the access is dropped on the TAP side; a later request is never paired with its answer
+   * - ``rst_n`` during a bridge access
+     - the access completes on the TAP side with its error flag set
+   * - write of a sticky bit and its setting event in one cycle while idle
+     - the event wins, the bit stays set
+
+Test access
+===========
+
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Instructions are
+IDCODE (0001, the reset instruction, value 0x1BDF0001), BYPASS (1111, and every code
+not listed) and IJTAG (1000), which selects the 1687 network. The network is a chain of
+segment insertion bits, one per register window (global, sessions, results, seeds, static
+mask, test points, goldens), each opening a 52-bit access segment: [0] request, [1]
+write, [15:2] word offset in the window, [47:16] data, [49:48] status (0 idle, 1 busy,
+2 done, 3 error) and [51:50] reserved. The bridge performs pending requests in segment
+order, one at a time. The TAP, the network and the bridge are not built in this release:
+``tdo_en`` is held low.
+
+Diagnostic re-run
+=================
+
+A re-run session replays one interval of a BIST session and unloads every pattern raw
+through ``chan_out``. For the raw unload the chains are concatenated into
+``NUM_CHANNELS`` groups, group ``g`` holding the chains ``c`` with ``c mod
+NUM_CHANNELS = g`` in ascending order. Each hop from one chain to the next passes through
+the sample register and the scan-in register, which adds two cells per hop. The re-run
+is not built in this release.

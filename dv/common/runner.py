@@ -1,0 +1,120 @@
+"""cocotb test runner"""
+
+import os
+import re
+import sys
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+LINT_CONFIG = REPO_ROOT / "rtl" / "lint" / "bdf_lint.vlt"
+DEFAULT_SEED = 1
+
+# Verilator starts every variable from a seeded random value
+VERILATOR_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# Put this interpreter first on PATH, because the Verilator makefile runs python3 with the
+# PYTHONPATH that cocotb passes down, and another version fails on that library path.
+INTERPRETER_BIN = str(Path(sys.executable).parent)
+if os.environ.get("PATH", "").split(os.pathsep)[0] != INTERPRETER_BIN:
+    os.environ["PATH"] = INTERPRETER_BIN + os.pathsep + os.environ.get("PATH", "")
+
+
+def build_root():
+    return Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve()
+
+
+def read_filelist(path):
+    """Return the sources, include folders and parameters of a .f file."""
+    path = Path(path)
+    if not path.is_absolute():
+        path = REPO_ROOT / path
+    sources = []
+    includes = []
+    parameters = {}
+    for line_number, line in enumerate(path.read_text().splitlines(), start=1):
+        tokens = line.split("//", 1)[0].split()
+        while tokens:
+            token = tokens.pop(0)
+            if token == "-f" and tokens:
+                nested = read_filelist(tokens.pop(0))
+                sources += nested[0]
+                includes += nested[1]
+                parameters.update(nested[2])
+            elif token.startswith("+incdir+"):
+                includes += [REPO_ROOT / folder for folder in token.split("+")[2:] if folder]
+            elif match := re.fullmatch(r"-G(\w+)=(\S+)", token):
+                parameters[match.group(1)] = match.group(2)
+            elif token.startswith(("-", "+")):
+                raise ValueError(f"{path}:{line_number}: option {token} is not understood")
+            else:
+                sources.append(REPO_ROOT / token)
+    return sources, includes, parameters
+
+
+def run_cocotb(
+    toplevel,
+    sources,
+    test_module,
+    *,
+    includes=(),
+    parameters=None,
+    defines=None,
+    simulator="verilator",
+    build_name=None,
+    testcase=None,
+    seed=DEFAULT_SEED,
+    build_args=(),
+    plusargs=(),
+):
+    """Build toplevel and run the cocotb tests of test_module on it."""
+    parameters = dict(parameters or {})
+    sources = [Path(source) for source in sources]
+    missing = [str(source) for source in sources if not source.is_file()]
+    if missing:
+        raise FileNotFoundError(f"sources not found: {', '.join(missing)}")
+
+    # Give every module and parameter set its own folder
+    if build_name is None:
+        suffix = "_".join(f"{name}{value}" for name, value in sorted(parameters.items()))
+        build_name = re.sub(r"[^\w.-]", "_", f"{toplevel}_{suffix}" if suffix else toplevel)
+    build_dir = build_root() / "sim" / simulator / test_module.rsplit(".", 1)[-1] / build_name
+
+    # Add simulator options
+    build_args = list(build_args)
+    plusargs = list(plusargs)
+    if simulator == "verilator":
+        sources = [LINT_CONFIG] + sources
+        build_args = VERILATOR_BUILD_ARGS + build_args
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs
+
+    # Build the model
+    runner = get_runner(simulator)
+    runner.build(
+        sources=sources,
+        includes=list(includes),
+        defines=dict(defines or {}),
+        parameters=parameters,
+        build_args=build_args,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+
+    # Run the tests and require at least one result
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        testcase=testcase,
+        seed=seed,
+        plusargs=plusargs,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    test_count, failure_count = get_results(Path(results))
+    assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
+    assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"
+    return results

@@ -1,0 +1,93 @@
+# Configuration check at START
+
+from .regs import MODE_BIST, MODE_TOPUP, as_globals, as_session
+
+OK = 0
+SESSIONS_RANGE = 1
+DIV_SELECT = 2
+SE_PRE_ZERO = 3
+SE_POST_ZERO = 4
+MODE = 5
+PATTERNS_ZERO = 6
+DOMAIN_SET = 7
+PULSE_PROGRAM = 8
+SEEDS = 9
+GOLDENS = 10
+FILL = 11
+INIT = 12
+XSLICE = 13
+
+# Modes that the sequencer runs in this release
+RUNNABLE_MODES = (MODE_BIST,)
+
+MAX_SLOTS = 16
+MAX_INIT = 64
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def seeds_used(session):
+    return 1 if session.reseed == 0 else ceil_div(session.patterns, session.reseed)
+
+
+def interval_count(session):
+    return 1 if session.checkpoint == 0 else ceil_div(session.patterns, session.checkpoint)
+
+
+def check_session(session, params):
+    """First failing session code, or OK."""
+    s = as_session(session)
+
+    # Check mode and size
+    if s.mode not in RUNNABLE_MODES:
+        return MODE
+    if s.patterns == 0:
+        return PATTERNS_ZERO
+
+    # Check domains and pulse program
+    if s.domains == 0 or s.domains >> params["NUM_DOMAINS"]:
+        return DOMAIN_SET
+    for d in s.domain_list():
+        if s.pulse_start[d] + s.pulse_count[d] > MAX_SLOTS:
+            return PULSE_PROGRAM
+
+    # Check tables
+    if s.mode == MODE_BIST and s.seed_base + seeds_used(s) > params["NUM_SEEDS"]:
+        return SEEDS
+    if s.golden_base + interval_count(s) > params["GOLDEN_DEPTH"]:
+        return GOLDENS
+
+    # Check fill, INIT and X slices
+    if s.fill > 4:
+        return FILL
+    if s.mode == MODE_TOPUP and s.init > MAX_INIT:
+        return INIT
+    if s.dynamic_masking and any(index >= params["MAX_CHAIN_LEN"] for index in s.valid_xslices()):
+        return XSLICE
+    return OK
+
+
+def check(run, sessions, params):
+    """Return (code, session) as ERROR_INFO reports it, (0, 0) when the run may start."""
+    g = as_globals(run)
+
+    # Check global fields
+    if g.sessions == 0 or g.sessions > params["NUM_SESSIONS"]:
+        return SESSIONS_RANGE, 0
+    if g.div_sel == 3:
+        return DIV_SELECT, 0
+    if g.se_pre == 0:
+        return SE_PRE_ZERO, 0
+    if g.se_post == 0:
+        return SE_POST_ZERO, 0
+
+    # Check every session of the run in order
+    if len(sessions) < g.sessions:
+        raise ValueError(f"the run names {g.sessions} sessions, {len(sessions)} given")
+    for index in range(g.sessions):
+        code = check_session(sessions[index], params)
+        if code != OK:
+            return code, index
+    return OK, 0

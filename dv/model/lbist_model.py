@@ -1,0 +1,387 @@
+# Transaction-level model of the subsystem
+
+from dataclasses import dataclass, field
+from typing import List, Optional
+
+import numpy as np
+
+from . import compactor, config_check, regs, ring, timeline
+from .regs import ResultRecord, as_globals, as_session
+
+X = 2
+
+PARAMETER_RANGES = {
+    "NUM_CHAINS": (1, 512),
+    "MAX_CHAIN_LEN": (2, 4096),
+    "NUM_CHANNELS": (1, 16),
+    "NUM_DOMAINS": (1, 8),
+    "PRPG_WIDTH": (16, 64),
+    "MISR_WIDTH": (16, 64),
+    "NUM_SESSIONS": (1, 8),
+    "NUM_SEEDS": (1, 64),
+    "GOLDEN_DEPTH": (1, 1024),
+    "NUM_TP_CTRL": (0, 256),
+    "NUM_TP_OBS": (0, 256),
+}
+
+ABORT_SOURCES = {"key": regs.ABORT_KEY_SOURCE, "tap": regs.ABORT_TAP_RESET,
+                 "timeout": regs.ABORT_TIMEOUT}
+
+
+class IllegalConfiguration(ValueError):
+    """The parameters are outside the legal region."""
+
+
+class XInMisrError(AssertionError):
+    """An unmasked X would reach the MISR."""
+
+    def __init__(self, session, load, slice_index, chain, cell):
+        self.session = session
+        self.load = load
+        self.slice_index = slice_index
+        self.chain = chain
+        self.cell = cell
+        super().__init__(
+            f"X reaches the MISR: session {session}, load {load}, unload slice {slice_index}, "
+            f"chain {chain}, captured cell {cell}")
+
+
+@dataclass
+class SessionTrace:
+    """Scan data of one session, arrays indexed by load."""
+
+    load_slices: Optional[np.ndarray] = None
+    loaded_states: Optional[np.ndarray] = None
+    captured: Optional[np.ndarray] = None
+    unload_slices: Optional[np.ndarray] = None
+    misr_inputs: Optional[np.ndarray] = None
+    ring_states: Optional[np.ndarray] = None
+    slots: List[set] = field(default_factory=list)
+
+
+@dataclass
+class SessionResult:
+    index: int
+    record: ResultRecord
+    signatures: List[int]
+    interval_ends: List[int]
+    loads_run: int
+    trace: Optional[SessionTrace] = None
+
+
+@dataclass
+class RunResult:
+    sticky: int = 0
+    error_code: int = 0
+    error_session: int = 0
+    abort_source: int = 0
+    records: List[ResultRecord] = field(default_factory=list)
+    sessions: List[SessionResult] = field(default_factory=list)
+    entered_test_mode: bool = False
+
+    @property
+    def error_info(self):
+        return regs.error_info_word(self.error_code, self.error_session, self.abort_source)
+
+    def irq(self, irq_en):
+        return bool(self.sticky & irq_en)
+
+
+def interval_ends(patterns, checkpoint):
+    """Load that closes each interval (the unload of its last pattern)."""
+    if checkpoint == 0:
+        return [patterns]
+    return [min((i + 1) * checkpoint, patterns) for i in range(-(-patterns // checkpoint))]
+
+
+class LbistModel:
+    """Whole-run model: stimulus, capture through a CUT object, compaction and results."""
+
+    def __init__(self, params):
+        self.params = dict(params)
+        p = self.params
+        for name, (low, high) in PARAMETER_RANGES.items():
+            if name not in p:
+                raise IllegalConfiguration(f"parameter {name} is missing")
+            if not low <= p[name] <= high:
+                raise IllegalConfiguration(f"{name} = {p[name]} is outside {low} to {high}")
+        self.num_chains = p["NUM_CHAINS"]
+        self.length = p["MAX_CHAIN_LEN"]
+        self.prpg_width = p["PRPG_WIDTH"]
+        self.misr_width = p["MISR_WIDTH"]
+
+        # Legal region of the phase shifter
+        limit = ring.legal_chain_len(self.prpg_width, self.num_chains)
+        if self.length > limit:
+            raise IllegalConfiguration(
+                f"MAX_CHAIN_LEN {self.length} exceeds SEP({self.prpg_width}, "
+                f"{ring.ceil_log2(self.num_chains)}) = {limit}")
+        if self.num_chains > compactor.max_chains(self.misr_width):
+            raise IllegalConfiguration(f"a {self.misr_width}-bit MISR has too few columns")
+
+        # CUT chains
+        lengths = np.asarray(p.get("chain_lengths", [self.length] * self.num_chains), dtype=np.int64)
+        domains = np.asarray(p.get("chain_domains", [0] * self.num_chains), dtype=np.int64)
+        if lengths.shape != (self.num_chains,) or domains.shape != (self.num_chains,):
+            raise IllegalConfiguration("chain_lengths and chain_domains need one entry per chain")
+        if lengths.min() < 1 or lengths.max() > self.length:
+            raise IllegalConfiguration("every chain must have 1 to MAX_CHAIN_LEN cells")
+        if domains.min() < 0 or domains.max() >= p["NUM_DOMAINS"]:
+            raise IllegalConfiguration("a chain names a domain at or above NUM_DOMAINS")
+        self.chain_lengths = lengths
+        self.chain_domains = domains
+        self.offsets = np.concatenate([[0], np.cumsum(lengths)[:-1]]).astype(np.int64)
+        self.num_cells = int(lengths.sum())
+
+        # Datapath blocks
+        self.ring_poly = ring.poly_mask(self.prpg_width)
+        self.misr_poly = ring.poly_mask(self.misr_width)
+        self.shifter = ring.PhaseShifter(self.prpg_width, self.num_chains)
+        self.compactor = compactor.Compactor(self.num_chains, self.misr_width)
+        self._build_maps()
+
+    def _build_maps(self):
+        L, C = self.length, self.num_chains
+        chain_of_cell = np.repeat(np.arange(C), self.chain_lengths)
+        position = np.arange(self.num_cells) - self.offsets[chain_of_cell]
+
+        # Cell i of a chain holds slice L - 1 - i
+        self.load_gather = ((L - 1 - position) * C + chain_of_cell).astype(np.int64)
+
+        # Unload slice t is cell l - 1 - t, then load slice t - l of the next pattern
+        t = np.arange(L)[:, np.newaxis]
+        lengths = self.chain_lengths[np.newaxis, :]
+        chains = np.arange(C)[np.newaxis, :]
+        from_cell = self.offsets[np.newaxis, :] + lengths - 1 - t
+        from_load = self.num_cells + (t - lengths) * C + chains
+        self.unload_gather = np.where(t < lengths, from_cell, from_load).astype(np.int64)
+        self.unload_cell = np.where(t < lengths, from_cell, -1)
+
+    # Stimulus
+
+    def _ring_sequence(self, run, session, loads):
+        """Ring and toggle states S(j, t) and T(j, t) for loads 0 to loads - 1."""
+        W, L = self.prpg_width, self.length
+        s = session
+        ring_states = []
+        toggle_states = []
+        state = toggle = None
+        for j in range(loads):
+            if j == 0 or (s.reseed and j < s.patterns and j % s.reseed == 0):
+                index = s.seed_base + (j // s.reseed if s.reseed else 0)
+                state = run.seed(index) & ((1 << W) - 1)
+                toggle = ring.toggle_seed(state, W)
+            states, state = ring.run_states(state, L, W, self.ring_poly)
+            ring_states += states
+            if s.fill:
+                toggles, toggle = ring.run_states(toggle, L, W, self.ring_poly)
+                toggle_states += toggles
+        ring_states = np.array(ring_states, dtype=np.uint64).reshape(loads, L)
+        toggle_states = np.array(toggle_states, dtype=np.uint64).reshape(loads, L) if s.fill else None
+        return ring_states, toggle_states
+
+    def load_slices(self, run, session, loads=None):
+        """cut_si of every chain in every slice, [loads, L, chains], and the ring states."""
+        run, s = as_globals(run), as_session(session)
+        loads = s.patterns + 1 if loads is None else loads
+        L, C = self.length, self.num_chains
+        ring_states, toggle_states = self._ring_sequence(run, s, loads)
+        slices = self.shifter.outputs(ring_states.ravel()).reshape(loads, L, C)
+
+        # Hold the previous bit where take(c, t) is 0
+        if s.fill and s.mode == regs.MODE_BIST:
+            take = ring.take_bits(toggle_states.ravel(), self.prpg_width, s.fill, C)
+            take = take.reshape(loads, L, C).astype(bool)
+            take[:, 0, :] = True
+            source = np.where(take, np.arange(L, dtype=np.int16)[np.newaxis, :, np.newaxis],
+                              np.int16(0))
+            np.maximum.accumulate(source, axis=1, out=source)
+            slices = np.take_along_axis(slices, source, axis=1)
+        return slices, ring_states
+
+    def loaded_states(self, slices):
+        """Cell state after each load, [loads, cells], chain-major and head first."""
+        flat = slices.reshape(slices.shape[0], -1)
+        return flat[:, self.load_gather]
+
+    # Capture and unload
+
+    def _capture(self, cut, states, slots, s):
+        captured = cut.capture(states, slots, s.tp_ctrl, s.tp_obs)
+        captured = np.asarray(captured)
+        if captured.shape != states.shape:
+            raise ValueError(f"CUT returned shape {captured.shape}, expected {states.shape}")
+        if captured.size and captured.max() > X:
+            raise ValueError("CUT returned a value other than 0, 1 or X")
+        return captured.astype(np.uint8)
+
+    def unload_slices(self, captured, slices):
+        """Unload slices of loads 1 and up, [loads - 1, L, chains], before masking."""
+        count = captured.shape[0]
+        rows = np.concatenate([captured, slices[1:count + 1].reshape(count, -1)], axis=1)
+        return rows[:, self.unload_gather]
+
+    def _check_x(self, session_index, unload, masked):
+        live = (unload == X) & ~masked[np.newaxis, np.newaxis, :]
+        if live.any():
+            load, t, chain = (int(v) for v in np.argwhere(live)[0])
+            cell = int(self.unload_cell[t, chain] - self.offsets[chain])
+            raise XInMisrError(session_index, load + 1, t, chain, cell)
+
+    # Sessions
+
+    def simulate_session(self, index, run, session, cut, last_load=None, compare=True,
+                         keep_trace=True):
+        """Run one session up to last_load (all loads when None) and build its record."""
+        run, s = as_globals(run), as_session(session)
+        N = s.patterns
+        last = N if last_load is None else last_load
+        if not -1 <= last <= N:
+            raise ValueError(f"last load must be -1 to {N}, got {last}")
+        loads = last + 1
+        L, C = self.length, self.num_chains
+        slots = timeline.capture_slots(s)
+
+        # Load data of every load that shifts
+        if loads:
+            slices, ring_states = self.load_slices(run, s, loads)
+            states = self.loaded_states(slices)
+        else:
+            slices = np.zeros((0, L, C), dtype=np.uint8)
+            ring_states = np.zeros((0, L), dtype=np.uint64)
+            states = np.zeros((0, self.num_cells), dtype=np.uint8)
+
+        # Capture the patterns whose responses are unloaded
+        unloaded = max(0, last)
+        if unloaded:
+            captured = self._capture(cut, states[:unloaded], slots, s)
+            unload = self.unload_slices(captured, slices)
+        else:
+            captured = np.zeros((0, self.num_cells), dtype=np.uint8)
+            unload = np.zeros((0, L, C), dtype=np.uint8)
+
+        # Mask and compact
+        masked = np.array([(run.static_mask >> c) & 1 for c in range(C)], dtype=bool)
+        self._check_x(index, unload, masked)
+        compacted = np.where(masked[np.newaxis, np.newaxis, :], 0, unload).astype(np.uint8)
+        inputs = self.compactor.inputs(compacted.reshape(-1, C)).reshape(unloaded, L)
+
+        # Sign every interval that closes by the last load
+        ends = [end for end in interval_ends(N, s.checkpoint) if end <= last]
+        misr = compactor.Misr(self.misr_width, self.misr_poly)
+        signatures = []
+        begin = 1
+        for end in ends:
+            misr.clear()
+            signatures.append(misr.run(inputs[begin - 1:end].ravel().tolist()))
+            begin = end + 1
+
+        # Result record
+        record = ResultRecord(ran=last_load is None, aborted=last_load is not None,
+                              intervals=len(signatures))
+        if signatures:
+            record.last_signature = signatures[-1]
+        if compare:
+            for interval, signature in enumerate(signatures):
+                golden = self._golden(run, s.golden_base + interval)
+                if signature != golden and not record.fail:
+                    record.fail = True
+                    record.fail_interval = interval
+                    record.fail_pattern = ends[interval] - 1
+                    record.fail_signature = signature
+
+        trace = None
+        if keep_trace:
+            full_unload = np.full((loads, L, C), X, dtype=np.uint8)
+            full_unload[1:] = unload
+            full_inputs = np.zeros((loads, L), dtype=np.uint64)
+            full_inputs[1:] = inputs
+            trace = SessionTrace(load_slices=slices, loaded_states=states, captured=captured,
+                                 unload_slices=full_unload, misr_inputs=full_inputs,
+                                 ring_states=ring_states, slots=slots)
+        return SessionResult(index, record, signatures, ends, loads, trace)
+
+    def _golden(self, run, entry):
+        if entry >= len(run.goldens) or run.goldens[entry] is None:
+            raise ValueError(f"golden entry {entry} is compared but was never written")
+        return run.goldens[entry] & ((1 << self.misr_width) - 1)
+
+    # Runs
+
+    def run(self, run, sessions, cut, abort=None, keep_trace=True, prior=None, compare=True):
+        """Simulate START to idle.
+
+        abort is None or (session, last_load, source) with source "key", "tap" or
+        "timeout": the abort takes effect after load last_load of that session (-1 for
+        its lead-in). prior is the RunResult of an earlier run whose records survive a
+        failed check. With compare False the goldens are not read and no interval fails.
+        """
+        run = as_globals(run)
+        sessions = [as_session(s) for s in sessions]
+        result = RunResult(sticky=prior.sticky if prior else 0)
+        empty = [ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
+        result.records = list(prior.records) if prior else empty
+
+        # Configuration check
+        code, session_index = config_check.check(run, sessions, self.params)
+        if code:
+            result.sticky |= regs.STICKY_CONFIG_ERROR
+            result.error_code, result.error_session = code, session_index
+            return result
+
+        # Sessions in order, records cleared by the passing check
+        result.records = [ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
+        result.entered_test_mode = True
+        for index in range(run.sessions):
+            last_load = None
+            if abort is not None and abort[0] == index:
+                last_load = abort[1]
+            outcome = self.simulate_session(index, run, sessions[index], cut, last_load,
+                                            compare=compare, keep_trace=keep_trace)
+            result.sessions.append(outcome)
+            result.records[index] = outcome.record
+            if outcome.record.fail:
+                result.sticky |= regs.STICKY_FAIL
+            if last_load is not None:
+                source = ABORT_SOURCES[abort[2]]
+                result.abort_source = source
+                result.sticky |= regs.STICKY_TIMEOUT if source == regs.ABORT_TIMEOUT \
+                    else regs.STICKY_ABORTED
+                break
+        result.sticky |= regs.STICKY_DONE
+        return result
+
+    def abort_result(self, run, sessions, cut, session, last_load, source="key", keep_trace=False):
+        """Expected outcome of an abort that takes effect after load last_load of a session."""
+        return self.run(run, sessions, cut, abort=(session, last_load, source),
+                        keep_trace=keep_trace)
+
+    def abort_during_check(self, source="key", prior=None):
+        """An abort while the configuration is checked: done and aborted, nothing else."""
+        result = RunResult(sticky=(prior.sticky if prior else 0)
+                           | regs.STICKY_DONE | regs.STICKY_ABORTED)
+        result.records = list(prior.records) if prior else [
+            ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
+        result.abort_source = ABORT_SOURCES[source]
+        return result
+
+    def signatures(self, run, sessions, cut):
+        """Interval signatures of every session of the run, for use as goldens."""
+        run = as_globals(run)
+        sessions = [as_session(s) for s in sessions]
+        code, index = config_check.check(run, sessions, self.params)
+        if code:
+            raise ValueError(f"configuration check fails with code {code} in session {index}")
+        return [self.simulate_session(i, run, sessions[i], cut, compare=False,
+                                      keep_trace=False).signatures
+                for i in range(run.sessions)]
+
+    def goldens_for(self, run, sessions, cut):
+        """Golden table contents that make every interval of the run pass."""
+        run = as_globals(run)
+        table = list(run.goldens) + [None] * max(0, self.params["GOLDEN_DEPTH"] - len(run.goldens))
+        for s, signatures in zip(sessions, self.signatures(run, sessions, cut)):
+            base = as_session(s).golden_base
+            for interval, signature in enumerate(signatures):
+                table[base + interval] = signature
+        return table

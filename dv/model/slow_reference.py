@@ -1,0 +1,152 @@
+# Bit-level session reference
+
+import functools
+
+import galois
+import numpy as np
+
+from . import ring
+
+GF2 = galois.GF(2)
+X = 2
+
+
+class XReachedMisr(AssertionError):
+    pass
+
+
+def misr_poly(width):
+    """p(x) as a galois polynomial, built from the table's coefficient mask."""
+    mask = ring.poly_mask(width)
+    coefficients = [1] + [(mask >> i) & 1 for i in range(width - 1, -1, -1)]
+    return galois.Poly(coefficients, field=GF2)
+
+
+def word_to_poly(word, width):
+    return galois.Poly([(word >> i) & 1 for i in range(width - 1, -1, -1)], field=GF2)
+
+
+def poly_to_word(poly):
+    word = 0
+    for degree in poly.nonzero_degrees:
+        word |= 1 << int(degree)
+    return word
+
+
+@functools.lru_cache(maxsize=None)
+def triples(width):
+    """Rotation classes of compositions of width into three parts, smallest member each."""
+    classes = set()
+    for a in range(1, width):
+        for b in range(1, width - a):
+            e = width - a - b
+            if a == b == e:
+                continue
+            classes.add(min((a, b, e), (b, e, a), (e, a, b)))
+    return tuple(sorted((a, b) for a, b, _ in classes))
+
+
+def misr_positions(chain, width):
+    if chain < width:
+        return [chain]
+    a, b = triples(width)[(chain - width) // width]
+    r = (chain - width) % width
+    return [r, (r + a) % width, (r + a + b) % width]
+
+
+def bits_of(value, width):
+    return [(value >> i) & 1 for i in range(width)]
+
+
+def step_bits(state, coefficients):
+    """s'[0] = s[W-1], s'[i] = s[i-1] ^ (c_i & s[W-1])."""
+    top = state[-1]
+    return [top] + [state[i - 1] ^ (coefficients[i] & top) for i in range(1, len(state))]
+
+
+def session(params, chain_lengths, run, sess, cut):
+    """Shift, capture and sign one BIST session cell by cell.
+
+    Returns load slices [loads][L][chains], loaded states [loads][cells], unload
+    slices [loads][L][chains] (load 0 left as None) and the interval signatures.
+    """
+    W = params["PRPG_WIDTH"]
+    M = params["MISR_WIDTH"]
+    L = params["MAX_CHAIN_LEN"]
+    C = params["NUM_CHAINS"]
+    N = sess.patterns
+    coefficients = bits_of(ring.poly_mask(W), W)
+    taps = [bits_of(tap, W) for tap in ring.ps_taps(W, C)]
+    p = misr_poly(M)
+    x = galois.Poly([1, 0], field=GF2)
+
+    ends = [N] if sess.checkpoint == 0 else sorted({min((i + 1) * sess.checkpoint, N)
+                                                    for i in range(N)})
+    slots = []
+    for k in range(max(sess.pulse_start[d] + sess.pulse_count[d] for d in sess.domain_list())):
+        slots.append({d for d in sess.domain_list()
+                      if sess.pulse_start[d] <= k < sess.pulse_start[d] + sess.pulse_count[d]})
+
+    chains = [[0] * length for length in chain_lengths]
+    previous = [0] * C
+    load_slices, loaded, unloads, signatures = [], [], [], []
+    misr = galois.Poly.Zero(GF2)
+    state = toggle = None
+
+    for j in range(N + 1):
+        # Seed the ring and the toggle LFSR
+        if j == 0 or (sess.reseed and j < N and j % sess.reseed == 0):
+            seed = run.seeds[sess.seed_base + (j // sess.reseed if sess.reseed else 0)]
+            state = bits_of(seed, W)
+            toggle = list(reversed(state))
+            toggle[0] = 1
+
+        # Shift one slice per period, sampling scan-out before the pulse
+        slices, unload = [], []
+        for t in range(L):
+            unload.append([chain[-1] for chain in chains])
+            current = []
+            for c in range(C):
+                taken = t == 0 or all(toggle[(c + i * (W // 4)) % W] for i in range(sess.fill))
+                value = sum(a & b for a, b in zip(taps[c], state)) & 1
+                current.append(value if taken else previous[c])
+            previous = current
+            slices.append(current)
+            state = step_bits(state, coefficients)
+            toggle = step_bits(toggle, coefficients)
+            for c, chain in enumerate(chains):
+                chain.insert(0, current[c])
+                chain.pop()
+        load_slices.append(slices)
+        loaded.append([value for chain in chains for value in chain])
+
+        # Sign the unload of the previous pattern
+        if j == 0:
+            unloads.append(None)
+        else:
+            unloads.append(unload)
+            for t in range(L):
+                word = 0
+                for c in range(C):
+                    if (run.static_mask >> c) & 1:
+                        continue
+                    if unload[t][c] == X:
+                        raise XReachedMisr(f"load {j} slice {t} chain {c}")
+                    if unload[t][c]:
+                        for position in misr_positions(c, M):
+                            word ^= 1 << position
+                misr = (misr * x + word_to_poly(word, M)) % p
+            if j in ends:
+                signatures.append(poly_to_word(misr))
+                misr = galois.Poly.Zero(GF2)
+
+        # Capture the pattern just loaded
+        if j < N:
+            state_row = np.array([loaded[-1]], dtype=np.uint8)
+            captured = np.asarray(cut.capture(state_row, slots, sess.tp_ctrl, sess.tp_obs))[0]
+            position = 0
+            for chain in chains:
+                for i in range(len(chain)):
+                    chain[i] = int(captured[position])
+                    position += 1
+    return load_slices, loaded, unloads, signatures

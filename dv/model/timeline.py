@@ -1,0 +1,200 @@
+# Pattern timeline
+
+from dataclasses import dataclass
+from typing import Dict, List, Tuple
+
+from .regs import DIV_VALUES, MODE_TOPUP, as_globals, as_session
+
+TAIL_MIN = 4
+
+
+def init_eff(init, prpg_width, num_channels):
+    return init if init else -(-prpg_width // num_channels)
+
+
+def slot_count(session):
+    s = as_session(session)
+    return max((s.pulse_start[d] + s.pulse_count[d] for d in s.domain_list()), default=0)
+
+
+def capture_slots(session):
+    """Domains that pulse in each capture slot, one set per slot."""
+    s = as_session(session)
+    slots = [set() for _ in range(slot_count(s))]
+    for d in s.domain_list():
+        for k in range(s.pulse_start[d], s.pulse_start[d] + s.pulse_count[d]):
+            slots[k].add(d)
+    return slots
+
+
+def window_length(se_pre, se_post, nslot, div, topup=False, init=0):
+    """WN in clk cycles."""
+    length = se_pre + nslot + max(se_post, div // 2)
+    return max(length, init) if topup else length
+
+
+def pattern_period(max_chain_len, div, window):
+    return max_chain_len * div + window
+
+
+@dataclass
+class LoadTimeline:
+    """Event edges of one load and the window after it, relative to P(0)."""
+
+    length: int
+    div: int
+    se_pre: int
+    se_post: int
+    domains: Tuple[int, ...]
+    pulse_start: Tuple[int, ...]
+    pulse_count: Tuple[int, ...]
+    num_domains: int
+    topup: bool = False
+    init: int = 0
+
+    @classmethod
+    def for_session(cls, run, session, params):
+        g = as_globals(run)
+        s = as_session(session)
+        topup = s.mode == MODE_TOPUP
+        return cls(
+            length=params["MAX_CHAIN_LEN"], div=DIV_VALUES[g.div_sel], se_pre=g.se_pre,
+            se_post=g.se_post, domains=tuple(s.domain_list()), pulse_start=tuple(s.pulse_start),
+            pulse_count=tuple(s.pulse_count), num_domains=params["NUM_DOMAINS"], topup=topup,
+            init=init_eff(s.init, params["PRPG_WIDTH"], params["NUM_CHANNELS"]) if topup else 0,
+        )
+
+    @property
+    def half(self):
+        return self.div // 2
+
+    @property
+    def nslot(self):
+        return max((self.pulse_start[d] + self.pulse_count[d] for d in self.domains), default=0)
+
+    @property
+    def window(self):
+        return window_length(self.se_pre, self.se_post, self.nslot, self.div, self.topup, self.init)
+
+    @property
+    def period(self):
+        return pattern_period(self.length, self.div, self.window)
+
+    @property
+    def w0(self):
+        return self.shift_pulse(self.length - 1) + self.div
+
+    # Load side
+
+    def shift_pulse(self, t):
+        return t * self.div
+
+    def slice_edge(self, t):
+        """Edge that presents cut_si slice t, samples unload slice t and steps the ring."""
+        return self.shift_pulse(t) - self.half
+
+    def shift_pulses(self):
+        return [self.shift_pulse(t) for t in range(self.length)]
+
+    # Window side
+
+    def capture_slot(self, k):
+        return self.w0 + self.se_pre + k
+
+    def capture_pulses(self, domain):
+        if domain not in self.domains:
+            return []
+        start = self.pulse_start[domain]
+        return [self.capture_slot(k) for k in range(start, start + self.pulse_count[domain])]
+
+    def se_fall(self, domain):
+        return self.w0 if domain in self.domains else None
+
+    def se_rise(self, domain):
+        return self.w0 + self.se_pre + self.nslot if domain in self.domains else None
+
+    def next_load(self):
+        return self.w0 + self.window
+
+    def reseed(self):
+        return self.w0
+
+    def snapshot(self):
+        return self.w0 + 1
+
+    def compare(self):
+        return self.w0 + 2
+
+    def golden_prefetch(self):
+        return self.w0 + 2
+
+    def topup_init_edges(self):
+        first = self.w0 + self.window - self.half - 1 - self.init
+        return [first + i for i in range(self.init)] if self.topup else []
+
+    def channel_edges(self):
+        """Edges that take a channel word: the INIT edges of the window before this load,
+        relative to this load's P(0), then one per slice."""
+        if not self.topup:
+            return []
+        first = -self.half - 1 - self.init
+        return [first + i for i in range(self.init)] + [self.slice_edge(t) for t in range(self.length)]
+
+    # Per-domain pulses
+
+    def clock_edges(self, domain, capture=True):
+        """Edges of cut_clk pulses of one domain during the load and its window."""
+        edges = self.shift_pulses()
+        if capture:
+            edges += self.capture_pulses(domain)
+        return edges
+
+    def events(self):
+        """Every event of the load and its window as {name: edge or list of edges}."""
+        result: Dict[str, object] = {
+            "shift_pulse": self.shift_pulses(),
+            "slice_edge": [self.slice_edge(t) for t in range(self.length)],
+            "w0": self.w0,
+            "capture_slot": [self.capture_slot(k) for k in range(self.nslot)],
+            "next_load": self.next_load(),
+            "reseed": self.reseed(),
+            "snapshot": self.snapshot(),
+            "compare": self.compare(),
+            "golden_prefetch": self.golden_prefetch(),
+        }
+        for d in range(self.num_domains):
+            result[f"capture_pulse_{d}"] = self.capture_pulses(d)
+            result[f"se_fall_{d}"] = self.se_fall(d)
+            result[f"se_rise_{d}"] = self.se_rise(d)
+        if self.topup:
+            result["topup_init"] = self.topup_init_edges()
+        return result
+
+
+def session_clock_edges(timeline, patterns, domain, last_load=None, last_window=False):
+    """cut_clk pulse edges of one domain over a session, relative to P(0) of load 0.
+
+    Loads 0 to N shift, and the windows after loads 0 to N - 1 capture. With last_load
+    set, the session stops after that load as an abort leaves it, and last_window says
+    whether the abort came during the window after it, which then runs in full.
+    """
+    last = patterns if last_load is None else last_load
+    edges: List[int] = []
+    for load in range(last + 1):
+        origin = load * timeline.period
+        edges += [origin + edge for edge in timeline.shift_pulses()]
+        captured = load < patterns and (load < last or last_load is None or last_window)
+        if captured:
+            edges += [origin + edge for edge in timeline.capture_pulses(domain)]
+    return edges
+
+
+def session_se_edges(timeline, patterns, domain):
+    """(fall, rise) pairs of cut_se for one domain over a full session, relative to P(0) of load 0."""
+    pairs = []
+    if domain not in timeline.domains:
+        return pairs
+    for load in range(patterns):
+        origin = load * timeline.period
+        pairs.append((origin + timeline.se_fall(domain), origin + timeline.se_rise(domain)))
+    return pairs

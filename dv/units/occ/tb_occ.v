@@ -1,0 +1,138 @@
+// Clock controller and timing engine harness
+
+module tb_occ #(
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer MAX_CHAIN_LEN = 8
+) (
+    input  wire                                                         clk,
+    input  wire                                                         rst_n,
+    input  wire                                                         seq_sess_start,
+    input  wire                                                         seq_stop,
+    input  wire                                                         seq_scan_on,
+    input  wire                                                         seq_gates_open,
+    input  wire [                                                  1:0] seq_div_sel,
+    input  wire [                                                  3:0] seq_se_pre,
+    input  wire [                                                  3:0] seq_se_post,
+    input  wire [                                                  4:0] seq_nslot,
+    input  wire [                                                  6:0] seq_window,
+    input  wire [                                      NUM_DOMAINS-1:0] seq_domains,
+    input  wire [                                                 15:0] seq_pulse_count,
+    input  wire [                                                 31:0] seq_pulse_start,
+    input  wire [                                                  1:0] seq_mode,
+    input  wire [                                                  6:0] seq_init,
+    output wire [                                      NUM_DOMAINS-1:0] cut_se,
+    output wire [                                      NUM_DOMAINS-1:0] cut_clk,
+    output wire                                                         chan_strobe,
+    output wire                                                         shift_pulse_early,
+    output wire                                                         shift_capture_valid,
+    output wire [                                                  3:0] shift_capture_slot,
+    output wire                                                         shift_slice,
+    output wire                                                         shift_slice_first,
+    output wire [((MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1)-1:0] shift_slice_index,
+    output wire                                                         shift_lead_w0,
+    output wire                                                         shift_window_w0,
+    output wire                                                         shift_tail_w0,
+    output wire                                                         shift_load_start,
+    output wire                                                         shift_done,
+    output wire                                                         shift_topup_clear,
+    output wire                                                         shift_topup_inject
+);
+
+  bdf_shift_ctrl #(
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+  ) u_shift_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_sess_start     (seq_sess_start),
+      .seq_stop           (seq_stop),
+      .seq_scan_on        (seq_scan_on),
+      .seq_div_sel        (seq_div_sel),
+      .seq_se_pre         (seq_se_pre),
+      .seq_se_post        (seq_se_post),
+      .seq_nslot          (seq_nslot),
+      .seq_window         (seq_window),
+      .seq_domains        (seq_domains),
+      .seq_mode           (seq_mode),
+      .seq_init           (seq_init),
+      .cut_se             (cut_se),
+      .chan_strobe        (chan_strobe),
+      .shift_pulse_early  (shift_pulse_early),
+      .shift_capture_valid(shift_capture_valid),
+      .shift_capture_slot (shift_capture_slot),
+      .shift_slice        (shift_slice),
+      .shift_slice_first  (shift_slice_first),
+      .shift_slice_index  (shift_slice_index),
+      .shift_lead_w0      (shift_lead_w0),
+      .shift_window_w0    (shift_window_w0),
+      .shift_tail_w0      (shift_tail_w0),
+      .shift_load_start   (shift_load_start),
+      .shift_done         (shift_done),
+      .shift_topup_clear  (shift_topup_clear),
+      .shift_topup_inject (shift_topup_inject)
+  );
+
+  bdf_occ #(
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_occ (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_gates_open     (seq_gates_open),
+      .seq_domains        (seq_domains),
+      .seq_pulse_count    (seq_pulse_count),
+      .seq_pulse_start    (seq_pulse_start),
+      .shift_pulse_early  (shift_pulse_early),
+      .shift_capture_valid(shift_capture_valid),
+      .shift_capture_slot (shift_capture_slot),
+      .cut_clk            (cut_clk)
+  );
+
+  bdf_shift_checker #(
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+  ) u_shift_checker (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_sess_start     (seq_sess_start),
+      .seq_scan_on        (seq_scan_on),
+      .seq_div_sel        (seq_div_sel),
+      .seq_se_pre         (seq_se_pre),
+      .seq_se_post        (seq_se_post),
+      .seq_nslot          (seq_nslot),
+      .seq_window         (seq_window),
+      .seq_domains        (seq_domains),
+      .seq_mode           (seq_mode),
+      .seq_init           (seq_init),
+      .cut_se             (cut_se),
+      .chan_strobe        (chan_strobe),
+      .shift_pulse_early  (shift_pulse_early),
+      .shift_capture_valid(shift_capture_valid),
+      .shift_slice        (shift_slice),
+      .shift_lead_w0      (shift_lead_w0),
+      .shift_window_w0    (shift_window_w0),
+      .shift_tail_w0      (shift_tail_w0),
+      .shift_load_start   (shift_load_start),
+      .shift_done         (shift_done),
+      .shift_topup_clear  (shift_topup_clear),
+      .shift_topup_inject (shift_topup_inject)
+  );
+
+  bdf_occ_checker #(
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+  ) u_occ_checker (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_gates_open  (seq_gates_open),
+      .seq_div_sel     (seq_div_sel),
+      .seq_se_pre      (seq_se_pre),
+      .seq_nslot       (seq_nslot),
+      .seq_domains     (seq_domains),
+      .seq_pulse_count (seq_pulse_count),
+      .seq_pulse_start (seq_pulse_start),
+      .shift_load_start(shift_load_start),
+      .shift_window_w0 (shift_window_w0),
+      .occ_enable      (u_occ.occ_enable_q)
+  );
+
+endmodule

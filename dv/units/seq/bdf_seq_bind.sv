@@ -1,0 +1,3 @@
+// Sequencer checker binding for the unit test
+
+bind bdf_seq bdf_seq_checker u_seq_checker (.*);

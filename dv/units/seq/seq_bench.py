@@ -1,0 +1,793 @@
+"""Sequencer unit bench"""
+
+import random
+from dataclasses import dataclass, field, replace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+CLOCK_NS = 10
+
+# Encodings from the interface specification
+DIV_BY_SELECT = {0: 2, 1: 4, 2: 8}
+ABORT_KEY = 1
+ABORT_TAP_RESET = 2
+ABORT_TIMEOUT = 3
+STATE_IDLE = 0
+CAPTURE_SLOTS = 16
+TIMEOUT_UNIT = 1024
+HANDSHAKE_LIMIT = 65536
+TAIL_CYCLES = 4
+SYNC_EDGES = 2
+
+CONTROL_OUTPUTS = [
+    "busy", "test_mode", "tap_started", "rst_req", "state", "session", "pattern",
+    "sess_sel", "seed_index", "evt_done", "evt_aborted", "evt_timeout", "evt_cfg_error",
+    "cfg_code", "cfg_session", "evt_hs_timeout", "abort_source", "res_clear", "res_ran",
+    "res_aborted", "sess_start", "stop", "scan_on", "gates_open", "tp_load", "tp_clear",
+    "load_first", "interval_end", "reseed_next", "interval",
+]
+FIELD_OUTPUTS = [
+    "div_sel", "se_pre", "se_post", "nslot", "window", "domains", "pulse_count", "pulse_start",
+    "mode", "init", "fill", "dyn_mask", "mask_seed", "xslice", "golden_base",
+]
+SESSION_INPUTS = [
+    "mode", "domains", "fill", "dyn_mask", "init", "patterns", "reseed", "checkpoint",
+    "seed_base", "golden_base", "pulse_count", "pulse_start", "mask_seed", "xslice",
+]
+
+
+def progress(message):
+    print(f"[seq] {message}", flush=True)
+
+
+def ceil_div(numerator, denominator):
+    return -(-numerator // denominator)
+
+
+@dataclass
+class Params:
+    max_chain_len: int = 8
+    num_channels: int = 2
+    num_domains: int = 2
+    prpg_width: int = 32
+    num_sessions: int = 4
+    num_seeds: int = 8
+    golden_depth: int = 32
+
+    def generics(self):
+        return {
+            "MAX_CHAIN_LEN": self.max_chain_len,
+            "NUM_CHANNELS": self.num_channels,
+            "NUM_DOMAINS": self.num_domains,
+            "PRPG_WIDTH": self.prpg_width,
+            "NUM_SESSIONS": self.num_sessions,
+            "NUM_SEEDS": self.num_seeds,
+            "GOLDEN_DEPTH": self.golden_depth,
+        }
+
+    @classmethod
+    def from_dut(cls, dut):
+        return cls(
+            max_chain_len=int(dut.MAX_CHAIN_LEN.value),
+            num_channels=int(dut.NUM_CHANNELS.value),
+            num_domains=int(dut.NUM_DOMAINS.value),
+            prpg_width=int(dut.PRPG_WIDTH.value),
+            num_sessions=int(dut.NUM_SESSIONS.value),
+            num_seeds=int(dut.NUM_SEEDS.value),
+            golden_depth=int(dut.GOLDEN_DEPTH.value),
+        )
+
+
+@dataclass
+class Session:
+    mode: int = 0
+    domains: int = 0b1
+    fill: int = 0
+    dyn_mask: int = 0
+    init: int = 0
+    patterns: int = 3
+    reseed: int = 0
+    checkpoint: int = 0
+    seed_base: int = 0
+    golden_base: int = 0
+    pulse_count: int = 0
+    pulse_start: int = 0
+    mask_seed: int = 0
+    xslice: int = 0
+
+    def count(self, domain):
+        return ((self.pulse_count >> (2 * domain)) & 0x3) + 1
+
+    def start(self, domain):
+        return (self.pulse_start >> (4 * domain)) & 0xF
+
+    def xslice_entries(self):
+        entries = []
+        for index in range(8):
+            entry = (self.xslice >> (16 * index)) & 0xFFFF
+            entries.append((bool(entry >> 15), entry & 0x1FFF))
+        return entries
+
+
+@dataclass
+class RunConfig:
+    sessions: list = field(default_factory=list)
+    run_sessions: int = 1
+    div_sel: int = 0
+    se_pre: int = 1
+    se_post: int = 1
+    timeout: int = 0
+
+    def session(self, index):
+        if index < len(self.sessions):
+            return self.sessions[index]
+        return Session(domains=0, patterns=0)
+
+
+# Expectations from the specification
+
+def expected_check(cfg, params):
+    """Return the configuration error code and session, (0, 0) for a pass."""
+    count = cfg.run_sessions
+    if count == 0 or count > params.num_sessions:
+        return 1, 0
+    if cfg.div_sel == 3:
+        return 2, 0
+    if cfg.se_pre == 0:
+        return 3, 0
+    if cfg.se_post == 0:
+        return 4, 0
+    for index in range(count):
+        sess = cfg.session(index)
+        # Top-up and the re-run are not built, so only BIST passes
+        if sess.mode != 0:
+            return 5, index
+        if sess.patterns == 0:
+            return 6, index
+        if sess.domains == 0 or sess.domains >> params.num_domains:
+            return 7, index
+        in_set = [d for d in range(8) if (sess.domains >> d) & 1]
+        if any(sess.start(d) + sess.count(d) > CAPTURE_SLOTS for d in in_set):
+            return 8, index
+        seeds_used = 1 if sess.reseed == 0 else ceil_div(sess.patterns, sess.reseed)
+        if sess.seed_base + seeds_used > params.num_seeds:
+            return 9, index
+        intervals = 1 if sess.checkpoint == 0 else ceil_div(sess.patterns, sess.checkpoint)
+        if sess.golden_base + intervals > params.golden_depth:
+            return 10, index
+        if sess.fill > 4:
+            return 11, index
+        if sess.mode == 1 and sess.init > 64:
+            return 12, index
+        if sess.dyn_mask and any(valid and slice_index >= params.max_chain_len
+                                 for valid, slice_index in sess.xslice_entries()):
+            return 13, index
+    return 0, 0
+
+
+def init_effective(sess, params):
+    return sess.init if sess.init else ceil_div(params.prpg_width, params.num_channels)
+
+
+def slot_count(sess, params):
+    return max(sess.start(d) + sess.count(d)
+               for d in range(params.num_domains) if (sess.domains >> d) & 1)
+
+
+def window_length(sess, cfg, params):
+    half = DIV_BY_SELECT[cfg.div_sel] // 2
+    length = cfg.se_pre + slot_count(sess, params) + max(cfg.se_post, half)
+    if sess.mode == 1:
+        length = max(length, init_effective(sess, params))
+    return length
+
+
+def expected_fields(sess, cfg, params):
+    return {
+        "div_sel": cfg.div_sel,
+        "se_pre": cfg.se_pre,
+        "se_post": cfg.se_post,
+        "nslot": slot_count(sess, params),
+        "window": window_length(sess, cfg, params),
+        "domains": sess.domains & ((1 << params.num_domains) - 1),
+        "pulse_count": sess.pulse_count,
+        "pulse_start": sess.pulse_start,
+        "mode": sess.mode,
+        "init": init_effective(sess, params),
+        "fill": sess.fill,
+        "dyn_mask": sess.dyn_mask,
+        "mask_seed": sess.mask_seed & ((1 << params.prpg_width) - 1),
+        "xslice": sess.xslice,
+        "golden_base": sess.golden_base,
+    }
+
+
+def expected_load(sess, load):
+    """Per-load flags of load `load` and the seed of the reseed after it."""
+    count, reseed, checkpoint = sess.patterns, sess.reseed, sess.checkpoint
+    flags = {"pattern": load, "load_first": int(load == 0)}
+    if load >= 1:
+        interval = (load - 1) // checkpoint if checkpoint else 0
+        closing = min((interval + 1) * checkpoint, count) if checkpoint else count
+        flags["interval_end"] = int(load == closing)
+        flags["interval"] = interval
+    else:
+        flags["interval_end"] = 0
+    reseeds = (sess.mode == 0 and reseed > 0 and (load + 1) % reseed == 0
+               and load + 1 < count)
+    flags["reseed_next"] = int(reseeds)
+    seed = sess.seed_base + (load + 1) // reseed if reseeds else None
+    return flags, seed
+
+
+# Random configurations
+
+def random_session(rng, params, valid=True):
+    domains_all = (1 << params.num_domains) - 1
+    sess = Session()
+    sess.domains = rng.randint(1, domains_all)
+    sess.pulse_count = rng.getrandbits(16)
+    sess.pulse_start = 0
+    for domain in range(8):
+        start = rng.randint(0, CAPTURE_SLOTS - sess.count(domain))
+        sess.pulse_start |= start << (4 * domain)
+    sess.patterns = rng.choice([1, 2, 3, rng.randint(1, 12)])
+    sess.reseed = rng.choice([0, 1, 2, rng.randint(1, 8)])
+    sess.checkpoint = rng.choice([0, 1, 3, rng.randint(1, 10)])
+    seeds_used = 1 if sess.reseed == 0 else ceil_div(sess.patterns, sess.reseed)
+    while seeds_used > params.num_seeds:
+        sess.reseed += 1
+        seeds_used = ceil_div(sess.patterns, sess.reseed)
+    intervals = 1 if sess.checkpoint == 0 else ceil_div(sess.patterns, sess.checkpoint)
+    while intervals > params.golden_depth:
+        sess.checkpoint += 1
+        intervals = ceil_div(sess.patterns, sess.checkpoint)
+    sess.seed_base = rng.randint(0, params.num_seeds - seeds_used)
+    sess.golden_base = rng.randint(0, params.golden_depth - intervals)
+    sess.fill = rng.randint(0, 4)
+    sess.dyn_mask = rng.randint(0, 1)
+    sess.init = rng.choice([0, rng.randint(1, 64)])
+    sess.mask_seed = rng.getrandbits(64)
+    xslice = 0
+    for index in range(8):
+        valid_bit = rng.randint(0, 1)
+        slice_index = rng.randint(0, params.max_chain_len - 1)
+        xslice |= ((valid_bit << 15) | slice_index | (rng.getrandbits(2) << 13)) << (16 * index)
+    sess.xslice = xslice
+    if not valid:
+        sess = spoil_session(rng, sess, params)
+    return sess
+
+
+def spoil_session(rng, sess, params):
+    """Break one or more session checks at random."""
+    for _ in range(rng.randint(1, 3)):
+        choice = rng.randint(0, 7)
+        if choice == 0:
+            sess = replace(sess, mode=rng.randint(1, 3), init=rng.randint(0, 127))
+        elif choice == 1:
+            sess = replace(sess, patterns=0)
+        elif choice == 2:
+            outside = 0
+            if params.num_domains < 8:
+                outside = 1 << rng.randint(params.num_domains, 7)
+            sess = replace(sess, domains=rng.choice([0, sess.domains | outside]))
+        elif choice == 3:
+            domain = rng.randint(0, params.num_domains - 1)
+            count_field = rng.randint(1, 3)
+            start = rng.randint(CAPTURE_SLOTS + 1 - (count_field + 1), 15)
+            sess = replace(sess, domains=sess.domains | (1 << domain),
+                           pulse_count=(sess.pulse_count & ~(0x3 << (2 * domain)))
+                           | (count_field << (2 * domain)),
+                           pulse_start=(sess.pulse_start & ~(0xF << (4 * domain)))
+                           | (start << (4 * domain)))
+        elif choice == 4:
+            sess = replace(sess, seed_base=rng.randint(max(0, params.num_seeds - 1), 63),
+                           reseed=rng.randint(0, 2), patterns=rng.randint(1, 20))
+        elif choice == 5:
+            sess = replace(sess, golden_base=rng.randint(max(0, params.golden_depth - 1), 1023),
+                           checkpoint=rng.randint(0, 2), patterns=rng.randint(1, 20))
+        elif choice == 6:
+            sess = replace(sess, fill=rng.randint(5, 7))
+        else:
+            index = rng.randint(0, 7)
+            entry = (1 << 15) | rng.randint(params.max_chain_len, 0x1FFF)
+            xslice = (sess.xslice & ~(0xFFFF << (16 * index))) | (entry << (16 * index))
+            sess = replace(sess, dyn_mask=1, xslice=xslice)
+    return sess
+
+
+def random_config(rng, params, valid=True):
+    cfg = RunConfig(
+        sessions=[random_session(rng, params) for _ in range(params.num_sessions)],
+        run_sessions=rng.randint(1, params.num_sessions),
+        div_sel=rng.randint(0, 2),
+        se_pre=rng.randint(1, 15),
+        se_post=rng.randint(1, 15),
+    )
+    if not valid:
+        choice = rng.randint(0, 5)
+        if choice == 0:
+            cfg.run_sessions = rng.choice([0, rng.randint(params.num_sessions + 1, 15)]) \
+                if params.num_sessions < 15 else 0
+        elif choice == 1:
+            cfg.div_sel = 3
+        elif choice == 2:
+            cfg.se_pre = 0
+        elif choice == 3:
+            cfg.se_post = 0
+        else:
+            index = rng.randint(0, cfg.run_sessions - 1)
+            cfg.sessions[index] = spoil_session(rng, cfg.sessions[index], params)
+    return cfg
+
+
+# Bench
+
+class ShiftModel:
+    """Stand-in for the shift controller: load starts, stop sampling and done."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.sessions = []
+        self.pending = {}
+        self.active = None
+        self.run_first = 0
+
+    def schedule(self, cycle, name):
+        self.pending.setdefault(cycle, set()).add(name)
+
+    def outputs(self, cycle):
+        return self.pending.pop(cycle, set())
+
+    def observe(self, cycle, sample):
+        params, cfg = self.bench.params, self.bench.cfg
+        if sample["rf_start"]:
+            self.run_first = len(self.sessions)
+        if sample["sess_start"] and self.active is None:
+            index = len(self.sessions) - self.run_first
+            sess = cfg.session(index)
+            div = DIV_BY_SELECT.get(cfg.div_sel, 8)
+            self.active = {
+                "index": index,
+                "start": cycle,
+                "loads": [],
+                "done": None,
+                "div": div,
+                "half": div // 2,
+                "window": window_length(sess, cfg, params),
+                "check": {},
+            }
+            self.sessions.append(self.active)
+            # The lead-in starts two edges after the start strobe
+            lead_w0 = cycle + 2
+            self.gap_before(lead_w0 + self.active["window"] - self.active["half"])
+            return
+        session = self.active
+        if session is None:
+            return
+        kind = session["check"].pop(cycle, None)
+        if kind is None:
+            return
+        stop = sample["stop"]
+        length = params.max_chain_len
+        if kind[0] == "gap":
+            first_edge = kind[1]
+            if stop:
+                self.finish(first_edge - 1)
+            else:
+                self.schedule(first_edge - 1, "load_start")
+                w0 = first_edge + length * session["div"] + session["half"]
+                session["loads"].append({"start": first_edge - 1, "w0": w0})
+                last_slice = first_edge + (length - 1) * session["div"] - 1
+                session["check"][last_slice] = ("load", first_edge, w0)
+        else:
+            first_edge, w0 = kind[1], kind[2]
+            if stop:
+                self.finish(w0 + TAIL_CYCLES)
+            else:
+                self.gap_before(first_edge + length * session["div"] + session["window"])
+
+    def gap_before(self, first_edge):
+        # Sample seq_stop two edges before the load's first slice edge
+        self.active["check"][first_edge - 3] = ("gap", first_edge)
+
+    def finish(self, cycle):
+        self.schedule(cycle, "done")
+        self.active["done"] = cycle
+        self.active = None
+
+
+class SeqBench:
+    def __init__(self, dut, cfg, *, ack_rise=1, ack_fall=1):
+        self.dut = dut
+        self.params = Params.from_dut(dut)
+        self.cfg = cfg
+        self.ack_rise = ack_rise
+        self.ack_fall = ack_fall
+        self.cycle = 0
+        self.in_cycle = False
+        self.trace = []
+        self.fields = {}
+        self.scheduled = {}
+        self.watchers = []
+        self.shift = ShiftModel(self)
+        self.ack_level = 0
+        self.ack_state = "idle"
+        self.ack_cycles = []
+        self.written = {}
+        self.handles = {name: getattr(dut, f"seq_{name}") for name in CONTROL_OUTPUTS}
+        self.field_handles = {name: getattr(dut, f"seq_{name}") for name in FIELD_OUTPUTS}
+
+    # Input drive
+
+    def write(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    def at(self, cycle, name, value):
+        if self.in_cycle and cycle <= self.cycle:
+            raise ValueError(f"{name} scheduled for cycle {cycle}, already in cycle {self.cycle}")
+        self.scheduled.setdefault(cycle, []).append((name, value))
+
+    def pulse(self, cycle, name, length=1):
+        self.at(cycle, name, 1)
+        self.at(cycle + length, name, 0)
+
+    def watch(self, callback):
+        """Call callback(bench, cycle, sample) every cycle until it returns True."""
+        self.watchers.append(callback)
+
+    def drive_session_fields(self, select):
+        sess = self.cfg.session(select) if select < self.params.num_sessions else \
+            Session(domains=0, patterns=0)
+        for name in SESSION_INPUTS:
+            value = getattr(sess, name)
+            if name == "mask_seed":
+                value &= (1 << self.params.prpg_width) - 1
+            self.write(f"rf_sess_{name}", value)
+
+    def drive_globals(self):
+        self.write("rf_run_sessions", self.cfg.run_sessions)
+        self.write("rf_div_sel", self.cfg.div_sel)
+        self.write("rf_se_pre", self.cfg.se_pre)
+        self.write("rf_se_post", self.cfg.se_post)
+        self.write("rf_timeout", self.cfg.timeout)
+
+    async def reset(self, cycles=3):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ["rst_n", "rf_start", "rf_start_tap", "rf_abort", "rf_abort_tap",
+                     "tap_reset_level", "rst_ack", "shift_load_start", "shift_done"]:
+            self.write(name, 0)
+        self.drive_globals()
+        self.drive_session_fields(0)
+        await Timer(3, unit="ns")
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.write("rst_n", 1)
+        await RisingEdge(self.dut.clk)
+        self.cycle = 0
+
+    # Cycle loop
+
+    def read(self, handle):
+        value = handle.value
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+    async def run(self, cycles=None, until=None, limit=200000):
+        """Run cycle by cycle; stop after `cycles` or when until(bench) is true."""
+        end = self.cycle + cycles if cycles is not None else self.cycle + limit
+        select = 0
+        while self.cycle < end:
+            cycle = self.cycle
+            # Drive the inputs of this cycle
+            self.in_cycle = True
+            for name, value in self.scheduled.pop(cycle, []):
+                self.write(name, value)
+            events = self.shift.outputs(cycle)
+            self.write("shift_load_start", int("load_start" in events))
+            self.write("shift_done", int("done" in events))
+            self.write("rst_ack", self.ack_level)
+            self.drive_globals()
+
+            await FallingEdge(self.dut.clk)
+            sample = {name: self.read(handle) for name, handle in self.handles.items()}
+            for name in ["rf_start", "rf_start_tap", "rf_abort", "tap_reset_level", "rst_ack",
+                         "shift_load_start", "shift_done"]:
+                sample[name] = self.written.get(name, 0)
+            if sample["sess_start"] or sample["shift_done"]:
+                self.fields[cycle] = {name: self.read(handle)
+                                      for name, handle in self.field_handles.items()}
+            self.trace.append(sample)
+            select = sample["sess_sel"]
+
+            # Update the models from this cycle
+            self.shift.observe(cycle, sample)
+            self.update_ack(cycle, sample)
+            self.watchers = [w for w in self.watchers if not w(self, cycle, sample)]
+
+            await RisingEdge(self.dut.clk)
+            # The register file multiplexer shows the selection one cycle late
+            self.drive_session_fields(select)
+            self.cycle += 1
+            self.in_cycle = False
+            if until is not None and until(self):
+                return
+        if cycles is None:
+            raise AssertionError(f"run did not finish within {limit} cycles")
+
+    def update_ack(self, cycle, sample):
+        """Reset controller: raise rst_ack after rst_req, drop it after rst_req falls."""
+        if self.ack_state == "idle" and sample["rst_req"]:
+            self.ack_state = "requested"
+            if self.ack_rise is not None:
+                self.schedule_ack(cycle + 1 + self.ack_rise, 1)
+        elif self.ack_state == "acknowledged" and not sample["rst_req"]:
+            self.ack_state = "released"
+            if self.ack_fall is not None:
+                self.schedule_ack(cycle + 1 + self.ack_fall, 0)
+        elif self.ack_state == "released" and not sample["busy"]:
+            self.ack_state = "idle"
+        if self.ack_state == "requested" and self.ack_level:
+            self.ack_state = "acknowledged"
+
+    def schedule_ack(self, cycle, level):
+        def change(bench, now, sample):
+            if now + 1 >= cycle:
+                bench.ack_level = level
+                bench.ack_cycles.append((cycle, level))
+                return True
+            return False
+        self.watch(change)
+
+    def idle_after(self, start):
+        return len(self.trace) > start + 1 and not self.trace[-1]["busy"] and \
+            any(s["evt_done"] or s["evt_cfg_error"] for s in self.trace[start + 1:])
+
+    async def start_run(self, *, tap=False, cycles_before=2):
+        """Pulse rf_start and return the cycle in which it is high."""
+        start = self.cycle + cycles_before
+        self.pulse(start, "rf_start")
+        if tap:
+            self.pulse(start, "rf_start_tap")
+        await self.run(cycles=cycles_before)
+        return start
+
+    async def run_to_idle(self, start, limit=200000):
+        await self.run(until=lambda bench: bench.idle_after(start), limit=limit)
+        await self.run(cycles=3)
+
+
+# Checks
+
+def cycles_where(trace, name, first=0, last=None):
+    last = len(trace) if last is None else last
+    return [c for c in range(first, min(last, len(trace))) if trace[c][name]]
+
+
+def first_where(trace, predicate, first=0):
+    for cycle in range(first, len(trace)):
+        if predicate(trace[cycle]):
+            return cycle
+    return None
+
+
+def check_check_phase(bench, start, expect):
+    """Runs that end in the check, by a configuration error or an abort."""
+    trace, cfg = bench.trace, bench.cfg
+    end = first_where(trace, lambda s: s["evt_done"] or s["evt_cfg_error"], start + 1)
+    assert end is not None, "run never ended"
+    assert all(trace[c]["busy"] for c in range(start + 1, end)), "busy dropped during the check"
+    assert not trace[end]["busy"], "busy still high with the end event"
+    assert trace[end]["state"] == STATE_IDLE
+
+    # No CUT-side output moves
+    for cycle in range(start, min(end + 3, len(trace))):
+        sample = trace[cycle]
+        assert sample["gates_open"] and not sample["test_mode"] and not sample["scan_on"], \
+            f"cycle {cycle}: CUT control moved during the check"
+        assert not (sample["rst_req"] or sample["tp_load"] or sample["tp_clear"]
+                    or sample["sess_start"] or sample["res_clear"]), \
+            f"cycle {cycle}: strobe during the check"
+
+    if expect["kind"] == "cfg_error":
+        code, session = expect["code"], expect["session"]
+        budget = 8 + 8 * cfg.run_sessions
+        assert end - (start + 1) <= budget, f"check took {end - start - 1} > {budget} cycles"
+        assert trace[end]["evt_cfg_error"] and not trace[end]["evt_done"]
+        assert (trace[end]["cfg_code"], trace[end]["cfg_session"]) == (code, session), \
+            f"code {trace[end]['cfg_code']} session {trace[end]['cfg_session']}, " \
+            f"expected {code} session {session}"
+    else:
+        request = expect["request"]
+        assert end <= request + 4, f"abort in the check took until cycle {end}"
+        assert trace[end]["evt_done"] and not trace[end]["evt_cfg_error"]
+        check_end_events(trace, end, expect["source"])
+    assert len(cycles_where(trace, "evt_done", start + 1)) + \
+        len(cycles_where(trace, "evt_cfg_error", start + 1)) == 1, "more than one end event"
+
+
+def check_end_events(trace, end, source):
+    sample = trace[end]
+    assert sample["evt_done"], f"cycle {end}: no done event"
+    assert sample["evt_aborted"] == int(source in (ABORT_KEY, ABORT_TAP_RESET)), \
+        f"cycle {end}: aborted event {sample['evt_aborted']} for source {source}"
+    assert sample["evt_timeout"] == int(source == ABORT_TIMEOUT), \
+        f"cycle {end}: timeout event {sample['evt_timeout']} for source {source}"
+    assert sample["abort_source"] == source, \
+        f"cycle {end}: abort source {sample['abort_source']}, expected {source}"
+    for cycle in (end - 1, end + 1):
+        if 0 <= cycle < len(trace):
+            assert not (trace[cycle]["evt_done"] or trace[cycle]["evt_aborted"]
+                        or trace[cycle]["evt_timeout"]), f"cycle {cycle}: event is not a pulse"
+
+
+def check_full_run(bench, start, expect):
+    """Runs that pass the check: entry, sessions, loads, exit and events."""
+    trace, params, cfg = bench.trace, bench.params, bench.cfg
+    end = first_where(trace, lambda s: s["evt_done"] or s["evt_cfg_error"], start + 1)
+    assert end is not None, "run never ended"
+    assert trace[end]["evt_done"], "run ended without a done event"
+    assert not trace[start]["busy"] and trace[start + 1]["busy"], \
+        "busy does not rise at the edge that accepts START"
+    assert all(trace[c]["busy"] for c in range(start + 1, end)), "busy dropped inside the run"
+    assert not trace[end]["busy"] and trace[end]["state"] == STATE_IDLE
+
+    abort = expect.get("abort")
+    request = abort["request"] if abort and abort["effective"] else None
+    pending = request + 1 if request is not None else None
+    source = abort["source"] if request is not None else 0
+
+    # Records are cleared once, when the check passes
+    clears = cycles_where(trace, "res_clear", start, end)
+    assert len(clears) == 1, f"res_clear pulsed {len(clears)} times"
+    check_done_edge = clears[0]
+    assert check_done_edge - (start + 1) <= 8 + 8 * cfg.run_sessions, "check took too long"
+
+    # Check the entry at the ports, one step per cycle. The gate enables fall at edge G,
+    # test mode and the session 0 enables follow at G + 1 and scan enable at G + 2. The gate
+    # enable flop follows seq_gates_open one edge later, and cut_se follows seq_scan_on.
+    gates_low = first_where(trace, lambda s: not s["gates_open"], start)
+    gate_edge = gates_low + 1
+    test_mode_edge = first_where(trace, lambda s: s["test_mode"], start)
+    scan_edge = first_where(trace, lambda s: s["scan_on"], start) + 1
+    assert gates_low <= check_done_edge + 1, "gates close late after the check"
+    assert test_mode_edge == gate_edge + 1, \
+        f"test mode at {test_mode_edge}, gates closed at {gate_edge}"
+    assert scan_edge == gate_edge + 2, f"cut_se rises at {scan_edge}, gates closed at {gate_edge}"
+    tp_loads = cycles_where(trace, "tp_load", start, end)
+    assert tp_loads and tp_loads[0] + 1 == test_mode_edge, \
+        "session 0 test point enables are not applied with test mode"
+    assert trace[tp_loads[0] - 1]["sess_sel"] == 0, "session 0 not selected before its load"
+
+    # Sessions in order
+    starts = cycles_where(trace, "sess_start", start, end)
+    shift_sessions = [record for record in bench.shift.sessions if record["start"] in starts]
+    expected_count = expect.get("sessions_started", cfg.run_sessions)
+    assert len(starts) == expected_count, \
+        f"{len(starts)} sessions started, expected {expected_count}"
+    ran = cycles_where(trace, "res_ran", start, end + 1)
+    aborted = cycles_where(trace, "res_aborted", start, end + 1)
+    for index, (cycle, record) in enumerate(zip(starts, shift_sessions)):
+        sess = cfg.session(index)
+        sample = trace[cycle]
+        assert sample["session"] == index, f"session {sample['session']} started, expected {index}"
+        assert not sample["gates_open"] and sample["scan_on"] and sample["test_mode"]
+        assert trace[cycle + 1]["sess_start"] == 0, "sess_start is not a pulse"
+        fields = expected_fields(sess, cfg, params)
+        assert bench.fields[cycle] == fields, \
+            f"session {index} fields {bench.fields[cycle]}, expected {fields}"
+        for lead in range(cycle - 3, cycle + 2):
+            assert trace[lead]["seed_index"] == sess.seed_base, \
+                f"session {index}: seed index {trace[lead]['seed_index']} at cycle {lead}"
+        if index > 0:
+            assert cycle in tp_loads, f"session {index} enables not applied at its lead-in"
+            assert trace[cycle - 1]["sess_sel"] == index, f"session {index} not selected"
+        if record["done"] is not None:
+            assert bench.fields[record["done"]] == fields, f"session {index} fields moved"
+        check_loads(bench, index, cycle, record, pending)
+    expected_loads = 1 + max(0, len(starts) - 1)
+    assert len(tp_loads) == expected_loads, \
+        f"{len(tp_loads)} test point loads for {len(starts)} sessions"
+
+    # Results
+    expected_ran = expect.get("sessions_ran", cfg.run_sessions)
+    assert len(ran) == expected_ran, f"{len(ran)} sessions ran, expected {expected_ran}"
+    for index, cycle in enumerate(ran):
+        assert trace[cycle]["session"] == index
+        assert trace[cycle - 1]["shift_done"], "res_ran without shift_done"
+    expected_aborted = expect.get("session_aborted")
+    if expected_aborted is None:
+        assert not aborted, "a session was marked aborted"
+    else:
+        assert len(aborted) == 1, f"{len(aborted)} aborted results"
+        assert trace[aborted[0]]["session"] == expected_aborted, \
+            f"session {trace[aborted[0]]['session']} aborted, expected {expected_aborted}"
+
+    # Stop follows the abort at once
+    if pending is not None and expect.get("stop_from_pending", False):
+        assert trace[pending]["stop"], f"seq_stop low in cycle {pending} after the abort"
+
+    check_exit(bench, start, end)
+    check_end_events(trace, end, source)
+
+
+def check_loads(bench, index, start_cycle, record, pending):
+    trace, cfg = bench.trace, bench.cfg
+    sess = cfg.session(index)
+    loads = record["loads"]
+    if pending is None or pending > (record["done"] or 0):
+        assert len(loads) == sess.patterns + 1, \
+            f"session {index}: {len(loads)} loads, expected {sess.patterns + 1}"
+    assert len(loads) <= sess.patterns + 1, f"session {index}: too many loads"
+    ends = [load["start"] for load in loads[1:]] + [record["done"]]
+    # Hold stop low in the lead-in unless an abort is pending
+    for cycle in range(start_cycle, loads[0]["start"] + 1 if loads else record["done"]):
+        expected = int(pending is not None and cycle >= pending)
+        assert trace[cycle]["stop"] == expected, f"cycle {cycle}: stop in the lead-in"
+    for load_index, (load, last) in enumerate(zip(loads, ends)):
+        flags, seed = expected_load(sess, load_index)
+        for cycle in range(load["start"] + 1, last + 1):
+            sample = trace[cycle]
+            for name, value in flags.items():
+                assert sample[name] == value, \
+                    f"session {index} load {load_index} cycle {cycle}: {name} {sample[name]}, " \
+                    f"expected {value}"
+            stop = int(load_index == sess.patterns or
+                       (pending is not None and cycle >= pending))
+            assert sample["stop"] == stop, \
+                f"session {index} load {load_index} cycle {cycle}: stop {sample['stop']}"
+        if seed is not None:
+            for cycle in range(load["w0"] - 4, load["w0"]):
+                assert trace[cycle]["seed_index"] == seed, \
+                    f"session {index} load {load_index}: seed index " \
+                    f"{trace[cycle]['seed_index']} at cycle {cycle}, expected {seed}"
+
+
+def check_exit(bench, start, end):
+    """Exit handshake at the ports, with the stand-in timing of the neighbours."""
+    trace = bench.trace
+    scan_off = first_where(trace, lambda s: not s["scan_on"],
+                           first_where(trace, lambda s: s["scan_on"], start))
+    se_low_edge = scan_off + 1
+    request = first_where(trace, lambda s: s["rst_req"], start)
+    assert request == se_low_edge + 1, \
+        f"rst_req rises at {request}, cut_se low at {se_low_edge}"
+
+    # Release at the first edge that samples the synchronized acknowledge high
+    rises = [cycle for cycle, level in bench.ack_cycles if level == 1 and cycle >= request]
+    assert rises, "acknowledge never rose"
+    release = rises[0] + SYNC_EDGES + 1
+    assert all(trace[c]["test_mode"] and trace[c]["rst_req"] for c in range(request, release)), \
+        "test mode or rst_req fell before the release"
+    assert not trace[release]["test_mode"], f"test mode not released at {release}"
+    assert trace[release - 1]["gates_open"] and trace[release - 1]["tp_clear"], \
+        "gates and test points not released with test mode"
+    assert not any(trace[c]["gates_open"] for c in range(scan_off, release - 1)), \
+        "gates opened before the release"
+    assert cycles_where(trace, "tp_clear", start, end + 1) == [release - 1], "tp_clear not a pulse"
+    assert trace[release]["rst_req"] and not trace[release + 1]["rst_req"], \
+        "rst_req does not fall one edge after the release"
+
+    # Idle at the first edge that samples the synchronized acknowledge low again
+    falls = [cycle for cycle, level in bench.ack_cycles if level == 0 and cycle >= release - 2]
+    assert falls, "acknowledge never fell"
+    idle = max(falls[0] + SYNC_EDGES + 1, release + 1)
+    assert end == idle, f"idle at {end}, expected {idle}"
+
+    # Handshake watchdog, once per wait
+    expected_hs = []
+    if release > request + HANDSHAKE_LIMIT:
+        expected_hs.append(request + HANDSHAKE_LIMIT)
+    if idle > release + 1 + HANDSHAKE_LIMIT:
+        expected_hs.append(release + 1 + HANDSHAKE_LIMIT)
+    assert cycles_where(trace, "evt_hs_timeout", start, end + 1) == expected_hs, \
+        f"handshake timeouts {cycles_where(trace, 'evt_hs_timeout', start, end + 1)}, " \
+        f"expected {expected_hs}"
+
+
+def make_rng(seed):
+    return random.Random(seed)

@@ -1,0 +1,648 @@
+"""Sequencer unit tests"""
+
+from dataclasses import replace
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from dv.common.runner import REPO_ROOT, run_cocotb
+from seq_bench import (
+    ABORT_KEY,
+    ABORT_TAP_RESET,
+    ABORT_TIMEOUT,
+    HANDSHAKE_LIMIT,
+    TIMEOUT_UNIT,
+    RunConfig,
+    SeqBench,
+    Session,
+    ceil_div,
+    check_check_phase,
+    check_full_run,
+    expected_check,
+    make_rng,
+    progress,
+    random_config,
+)
+
+SEED = 20240611
+RANDOM_CHECKS = 120
+RANDOM_RUNS = 24
+
+STATE_EXIT_REQ = 7
+STATE_EXIT_WAIT = 9
+
+
+# Configurations
+
+def base_session(params, index=0, patterns=None):
+    """A valid BIST session that fits the build."""
+    patterns = patterns if patterns is not None else 4 + index
+    reseed = 2 if params.num_seeds >= ceil_div(patterns, 2) else 0
+    seeds_used = ceil_div(patterns, reseed) if reseed else 1
+    checkpoint = 3 if params.golden_depth >= ceil_div(patterns, 3) else 0
+    intervals = ceil_div(patterns, checkpoint) if checkpoint else 1
+    domains = (1 << params.num_domains) - 1
+    return Session(
+        domains=domains,
+        patterns=patterns,
+        reseed=reseed,
+        checkpoint=checkpoint,
+        seed_base=min(index, params.num_seeds - seeds_used),
+        golden_base=min(2 * index, params.golden_depth - intervals),
+        pulse_count=0x9 ^ (index << 2),
+        pulse_start=0x0302 + index,
+        fill=index % 5,
+        mask_seed=0x0123_4567_89AB_CDEF + index,
+        xslice=0x8000 | (params.max_chain_len - 1),
+        dyn_mask=1,
+    )
+
+
+def base_config(params, sessions=None, **overrides):
+    count = min(3, params.num_sessions) if sessions is None else sessions
+    cfg = RunConfig(
+        sessions=[base_session(params, index) for index in range(params.num_sessions)],
+        run_sessions=count,
+        div_sel=0,
+        se_pre=1,
+        se_post=1,
+    )
+    return replace(cfg, **overrides)
+
+
+def with_session(cfg, index, **fields):
+    sessions = list(cfg.sessions)
+    sessions[index] = replace(sessions[index], **fields)
+    return replace(cfg, sessions=sessions)
+
+
+def seeds_past(params):
+    """Session fields whose seeds run past the table."""
+    if params.num_seeds < 64:
+        return dict(seed_base=params.num_seeds, reseed=0)
+    # The base field cannot name a seed past 63, so use two seeds from the last one
+    return dict(seed_base=63, reseed=1, patterns=2)
+
+
+def goldens_past(params):
+    """Session fields whose intervals run past the golden table."""
+    if params.golden_depth < 1024:
+        return dict(golden_base=params.golden_depth, checkpoint=0)
+    return dict(golden_base=1023, checkpoint=1, patterns=2, reseed=0)
+
+
+def config_error_cases(params):
+    """Directed cases as (name, config, code that the case is built to give)."""
+    base = base_config(params, sessions=1)
+    seeds_over = seeds_past(params)
+    goldens_over = goldens_past(params)
+    cases = [
+        ("no sessions", replace(base, run_sessions=0), 1),
+        ("global order 1", replace(base, run_sessions=0, div_sel=3, se_pre=0), 1),
+        ("div select 3", replace(base, div_sel=3), 2),
+        ("global order 2", replace(base, div_sel=3, se_pre=0, se_post=0), 2),
+        ("se_pre zero", replace(base, se_pre=0), 3),
+        ("global order 3", replace(base, se_pre=0, se_post=0), 3),
+        ("se_post zero", replace(base, se_post=0), 4),
+        ("global before session", with_session(replace(base, se_post=0), 0, mode=3), 4),
+        ("mode 3", with_session(base, 0, mode=3), 5),
+        ("top-up not built", with_session(base, 0, mode=1), 5),
+        ("re-run not built", with_session(base, 0, mode=2), 5),
+        ("top-up init reports the mode", with_session(base, 0, mode=1, init=100), 5),
+        ("mode before patterns", with_session(base, 0, mode=3, patterns=0), 5),
+        ("no patterns", with_session(base, 0, patterns=0), 6),
+        ("patterns before domains", with_session(base, 0, patterns=0, domains=0), 6),
+        ("empty domain set", with_session(base, 0, domains=0), 7),
+        ("domains before pulses", with_session(base, 0, domains=0, pulse_start=0xF), 7),
+        ("pulse past slot 15", with_session(base, 0, domains=1, pulse_start=0xF, pulse_count=1), 8),
+        ("pulses before seeds", with_session(base, 0, pulse_start=0xE, pulse_count=0x2,
+                                             **seeds_over), 8),
+        ("seed base past table", with_session(base, 0, **seeds_over), 9),
+        ("seeds before goldens", with_session(base, 0, **dict(goldens_over, **seeds_over)), 9),
+        ("golden base past table", with_session(base, 0, **goldens_over), 10),
+        ("goldens before fill", with_session(base, 0, fill=5, **goldens_over), 10),
+        ("fill 5", with_session(base, 0, fill=5), 11),
+        ("fill 7", with_session(base, 0, fill=7), 11),
+        ("fill before X slice", with_session(base, 0, fill=6, dyn_mask=1,
+                                             xslice=0x8000 | params.max_chain_len), 11),
+        ("X slice past chain", with_session(base, 0, dyn_mask=1,
+                                            xslice=(0x8000 | params.max_chain_len) << 112), 13),
+        # Passing boundaries
+        ("pulse ends on slot 16", with_session(base, 0, domains=1, pulse_start=0xC,
+                                               pulse_count=0x3), 0),
+        ("last seed used", with_session(base, 0, seed_base=params.num_seeds - 1, reseed=0), 0),
+        ("last golden used",
+         with_session(base, 0, golden_base=params.golden_depth - 1, checkpoint=0), 0),
+        ("X slice entry not valid", with_session(base, 0, dyn_mask=1, xslice=0x1FFF)),
+        ("X slice without masking", with_session(base, 0, dyn_mask=0, xslice=0x9FFF)),
+    ]
+    if params.num_sessions < 15:
+        cases.append(("too many sessions", replace(base, run_sessions=params.num_sessions + 1), 1))
+    if params.num_domains < 8:
+        cases.append(("domain past the build",
+                      with_session(base, 0, domains=1 << params.num_domains), 7))
+    if params.num_seeds >= 3:
+        # Five patterns reseeded every two use three seeds
+        cases.append(("seeds run out", with_session(base, 0, patterns=5, reseed=2,
+                                                    seed_base=params.num_seeds - 2), 9))
+        cases.append(("seeds fit exactly", with_session(base, 0, patterns=5, reseed=2,
+                                                        seed_base=params.num_seeds - 3), 0))
+    if params.golden_depth >= 3:
+        cases.append(("goldens run out", with_session(base, 0, patterns=7, checkpoint=3, reseed=0,
+                                                      golden_base=params.golden_depth - 2), 10))
+        cases.append(("goldens fit exactly", with_session(base, 0, patterns=7, checkpoint=3, reseed=0,
+                                                          golden_base=params.golden_depth - 3), 0))
+    if params.num_sessions >= 3:
+        multi = base_config(params, sessions=3)
+        cases.append(("error in session 2", with_session(multi, 2, patterns=0), 6))
+        cases.append(("first failing session", with_session(with_session(multi, 1, fill=6), 2,
+                                                            mode=3), 11))
+        cases.append(("session past the run ignored",
+                      with_session(replace(multi, run_sessions=2), 2, mode=3), 0))
+    return [(name, cfg, code[0] if code else 0) for name, cfg, *code in cases]
+
+
+async def new_bench(dut, cfg, **options):
+    bench = SeqBench(dut, cfg, **options)
+    await bench.reset()
+    return bench
+
+
+async def run_once(bench, cfg, expect=None, *, tap=False, limit=200000):
+    """Start one run with cfg and check it against the specification."""
+    bench.cfg = cfg
+    await bench.run(cycles=2)
+    start = await bench.start_run(tap=tap)
+    await bench.run_to_idle(start, limit=limit)
+    code, session = expected_check(cfg, bench.params)
+    expect = dict(expect or {})
+    if expect.get("kind") == "check_abort":
+        check_check_phase(bench, start, expect)
+    elif code:
+        check_check_phase(bench, start, {"kind": "cfg_error", "code": code, "session": session})
+    else:
+        check_full_run(bench, start, expect)
+    return start
+
+
+# Abort triggers
+
+def abort_at(bench, cycle, *, source=ABORT_KEY, record=None, length=4):
+    """Drive the abort request of `source` so that the sequencer sees it in `cycle`."""
+    if source == ABORT_KEY:
+        bench.pulse(cycle, "rf_abort", length=1)
+        if record is not None:
+            record["request"] = cycle
+    elif source == ABORT_TAP_RESET:
+        # Two synchronizer flops lie between the level and the sequencer
+        bench.pulse(cycle - 2, "tap_reset_level", length=length)
+        if record is not None:
+            record["request"] = cycle
+
+
+def when(predicate, action):
+    """Watcher that runs action(bench, cycle) once predicate(bench, cycle, sample) holds."""
+    def watcher(bench, cycle, sample):
+        if predicate(bench, cycle, sample):
+            action(bench, cycle)
+            return True
+        return False
+    return watcher
+
+
+def on_load(session_index, load_index):
+    seen = {"sessions": -1, "loads": -1}
+
+    def predicate(bench, cycle, sample):
+        if sample["sess_start"]:
+            seen["sessions"] += 1
+            seen["loads"] = -1
+        if sample["shift_load_start"]:
+            seen["loads"] += 1
+            return seen["sessions"] == session_index and seen["loads"] == load_index
+        return False
+    return predicate
+
+
+def on_count(name, occurrence):
+    seen = {"count": 0}
+
+    def predicate(bench, cycle, sample):
+        if sample[name]:
+            seen["count"] += 1
+            return seen["count"] == occurrence
+        return False
+    return predicate
+
+
+def schedule_abort(bench, kind, record, *, session=0, load=0, offset=0, source=ABORT_KEY):
+    """Arm an abort of the given phase; record gets the request cycle."""
+    # Leave room for the synchronizer in front of a TAP reset
+    if source == ABORT_TAP_RESET:
+        offset += 2
+    if kind == "check":
+        def action(b, cycle):
+            abort_at(b, cycle + 2 + offset, source=source, record=record)
+        bench.watch(when(lambda b, c, s: s["rf_start"], action))
+    elif kind == "enter":
+        bench.watch(when(lambda b, c, s: s["res_clear"],
+                         lambda b, c: abort_at(b, c + 1 + offset, source=source, record=record)))
+    elif kind == "lead":
+        bench.watch(when(on_count("sess_start", session + 1),
+                         lambda b, c: abort_at(b, c + 2 + offset, source=source, record=record)))
+    elif kind == "load":
+        bench.watch(when(on_load(session, load),
+                         lambda b, c: abort_at(b, c + 2 + offset, source=source, record=record)))
+    elif kind == "window":
+        def action(b, cycle):
+            w0 = b.shift.active["loads"][-1]["w0"]
+            abort_at(b, w0 + offset, source=source, record=record)
+        bench.watch(when(on_load(session, load), action))
+    elif kind == "between":
+        bench.watch(when(on_count("shift_done", session + 1),
+                         lambda b, c: abort_at(b, c + 1 + offset, source=source, record=record)))
+    elif kind == "exit":
+        bench.watch(when(lambda b, c, s: s["rst_req"],
+                         lambda b, c: abort_at(b, c + 1 + offset, source=source, record=record)))
+    elif kind == "stop":
+        bench.watch(when(on_count("shift_done", session + 1),
+                         lambda b, c: abort_at(b, c + 1, source=source, record=record)))
+    else:
+        raise ValueError(kind)
+
+
+def abort_expectation(kind, record, cfg, *, session=0, source=ABORT_KEY):
+    abort = {"request": record["request"], "source": source, "effective": True}
+    if kind == "check":
+        return {"kind": "check_abort", "request": record["request"], "source": source}
+    if kind == "enter":
+        return {"abort": abort, "sessions_started": 0, "sessions_ran": 0, "session_aborted": 0}
+    if kind == "between":
+        return {"abort": abort, "sessions_started": session + 1, "sessions_ran": session + 1,
+                "session_aborted": session + 1}
+    if kind in ("lead", "load", "window"):
+        return {"abort": abort, "sessions_started": session + 1, "sessions_ran": session,
+                "session_aborted": session, "stop_from_pending": True}
+    if kind in ("exit", "stop"):
+        return {"abort": dict(abort, effective=False)}
+    raise ValueError(kind)
+
+
+async def run_with_abort(bench, cfg, kind, *, tap=False, source=ABORT_KEY, **where):
+    record = {}
+    bench.cfg = cfg
+    schedule_abort(bench, kind, record, source=source, **where)
+    await bench.run(cycles=2)
+    start = await bench.start_run(tap=tap)
+    await bench.run_to_idle(start)
+    assert "request" in record, f"abort trigger '{kind}' never fired"
+    expect = abort_expectation(kind, record, cfg, session=where.get("session", 0), source=source)
+    if expect.get("kind") == "check_abort":
+        check_check_phase(bench, start, expect)
+    else:
+        check_full_run(bench, start, expect)
+    return start
+
+
+# Tests
+
+@cocotb.test()
+async def config_errors_directed(dut):
+    bench = await new_bench(dut, RunConfig())
+    cases = config_error_cases(bench.params)
+    for number, (name, cfg, code) in enumerate(cases):
+        expected, session = expected_check(cfg, bench.params)
+        assert expected == code, f"case '{name}' builds code {expected}, meant {code}"
+        progress(f"check case {number + 1}/{len(cases)} '{name}': code {code} session {session}")
+        await run_once(bench, cfg)
+    codes = {code for _, _, code in cases}
+    progress(f"codes seen: {sorted(codes)}")
+
+
+@cocotb.test()
+async def config_errors_random(dut):
+    bench = await new_bench(dut, RunConfig())
+    rng = make_rng(SEED)
+    counts = {}
+    for number in range(RANDOM_CHECKS):
+        cfg = random_config(rng, bench.params, valid=False)
+        # Keep passing runs short
+        for index, sess in enumerate(cfg.sessions):
+            cfg.sessions[index] = replace(sess, patterns=min(sess.patterns, 3))
+        code, session = expected_check(cfg, bench.params)
+        counts[code] = counts.get(code, 0) + 1
+        if number % 20 == 0:
+            progress(f"random check {number}/{RANDOM_CHECKS}: code {code} session {session}")
+        await run_once(bench, cfg)
+    progress(f"random checks by code: {dict(sorted(counts.items()))}")
+
+
+@cocotb.test()
+async def multi_session_order(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    for div_sel in range(3):
+        cfg = base_config(params, sessions=params.num_sessions, div_sel=div_sel,
+                          se_pre=2 + div_sel, se_post=1 + 3 * div_sel)
+        progress(f"{params.num_sessions} sessions at DIV select {div_sel}")
+        await run_once(bench, cfg)
+
+    # Reseed and checkpoint corner cases in one session each
+    corners = [
+        dict(patterns=1, reseed=0, checkpoint=0),
+        dict(patterns=1, reseed=1, checkpoint=1),
+        dict(patterns=6, reseed=3, checkpoint=2),
+        dict(patterns=7, reseed=7, checkpoint=7),
+        dict(patterns=7, reseed=1, checkpoint=8),
+        dict(patterns=9, reseed=4, checkpoint=4),
+    ]
+    for fields in corners:
+        seeds = ceil_div(fields["patterns"], fields["reseed"]) if fields["reseed"] else 1
+        intervals = ceil_div(fields["patterns"], fields["checkpoint"]) \
+            if fields["checkpoint"] else 1
+        if seeds > params.num_seeds or intervals > params.golden_depth:
+            fields = dict(fields, reseed=0, checkpoint=0)
+        cfg = with_session(base_config(params, sessions=1), 0, seed_base=0, golden_base=0,
+                           **fields)
+        progress(f"corner {fields}")
+        await run_once(bench, cfg)
+
+
+@cocotb.test()
+async def abort_phases(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    sessions = min(3, params.num_sessions)
+    cfg = base_config(params, sessions=sessions)
+    last = sessions - 1
+    phases = [
+        ("check", {}),
+        ("enter", {"offset": 0}),
+        ("enter", {"offset": 1}),
+        ("lead", {"session": 0}),
+        ("load", {"session": 0, "load": 0, "offset": 1}),
+        ("load", {"session": last, "load": 2, "offset": 3}),
+        ("window", {"session": 0, "load": 1, "offset": 0}),
+        ("window", {"session": last, "load": 3, "offset": 2}),
+        ("load", {"session": last, "load": cfg.sessions[last].patterns, "offset": 2}),
+        ("window", {"session": last, "load": cfg.sessions[last].patterns, "offset": 1}),
+        ("exit", {"offset": 0}),
+        ("exit", {"offset": 3}),
+        ("stop", {"session": last}),
+    ]
+    if sessions > 1:
+        phases += [("between", {"session": 0, "offset": 0}),
+                 ("between", {"session": sessions - 2, "offset": 3})]
+    for kind, where in phases:
+        progress(f"abort during {kind} {where}")
+        await run_with_abort(bench, cfg, kind, **where)
+
+    # An ABORT key while idle changes nothing
+    bench.cfg = cfg
+    first = bench.cycle
+    bench.pulse(first + 1, "rf_abort")
+    await bench.run(cycles=8)
+    assert not any(s["busy"] or s["evt_done"] or s["evt_aborted"] for s in bench.trace[first:]), \
+        "ABORT while idle had an effect"
+
+
+@cocotb.test()
+async def timeout(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    for units in (1, 2):
+        progress(f"timeout of {units} units in a long session")
+        cfg = with_session(base_config(params, sessions=1, timeout=units), 0, patterns=400,
+                           reseed=0, checkpoint=0, seed_base=0, golden_base=0)
+        bench.cfg = cfg
+        await bench.run(cycles=2)
+        start = await bench.start_run()
+        await bench.run_to_idle(start)
+        request = start + units * TIMEOUT_UNIT
+        check_full_run(bench, start, {
+            "abort": {"request": request, "source": ABORT_TIMEOUT, "effective": True},
+            "sessions_started": 1, "sessions_ran": 0, "session_aborted": 0,
+            "stop_from_pending": True})
+        assert not bench.trace[request]["stop"], "timeout before TIMEOUT * 1024 cycles"
+
+    # A timeout that falls into the exit handshake is ignored
+    progress("timeout during the exit handshake")
+    bench.ack_rise = TIMEOUT_UNIT + 200
+    cfg = base_config(params, sessions=1, timeout=1)
+    await run_once(bench, cfg)
+    bench.ack_rise = 1
+
+
+@cocotb.test()
+async def tap_reset(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    cfg = base_config(params, sessions=min(2, params.num_sessions))
+
+    progress("TAP reset aborts a run started from the TAP")
+    await run_with_abort(bench, cfg, "load", tap=True, source=ABORT_TAP_RESET,
+                         session=0, load=1, offset=2)
+    assert any(s["tap_started"] for s in bench.trace[-50:]), "TAP start not shown"
+
+    progress("TAP reset during the check of a TAP-started run")
+    await run_with_abort(bench, cfg, "check", tap=True, source=ABORT_TAP_RESET, offset=1)
+
+    progress("TAP reset ignored for a run started over APB")
+    bench.watch(when(on_load(0, 1), lambda b, c: b.pulse(c + 1, "tap_reset_level", length=40)))
+    start = await run_once(bench, cfg)
+    assert not bench.trace[start + 1]["tap_started"]
+    assert any(s["tap_reset_level"] for s in bench.trace[start:]), "TAP reset was not driven"
+
+    progress("TAP reset ignored during the exit of a TAP-started run")
+    await run_with_abort(bench, cfg, "exit", tap=True, source=ABORT_TAP_RESET, offset=1)
+
+    progress("the ABORT key from the bridge reports the key as the source")
+    bench.write("rf_abort_tap", 1)
+    await run_with_abort(bench, cfg, "load", session=0, load=1, offset=1)
+    bench.write("rf_abort_tap", 0)
+
+
+@cocotb.test()
+async def abort_sources_together(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    cfg = with_session(base_config(params, sessions=1, timeout=1), 0, patterns=400, reseed=0,
+                       checkpoint=0, seed_base=0, golden_base=0)
+    expect = {"sessions_started": 1, "sessions_ran": 0, "session_aborted": 0,
+              "stop_from_pending": True}
+
+    # The lowest source code wins when requests meet in one cycle
+    for sources, winner in [((ABORT_KEY, ABORT_TAP_RESET, ABORT_TIMEOUT), ABORT_KEY),
+                            ((ABORT_KEY, ABORT_TIMEOUT), ABORT_KEY),
+                            ((ABORT_TAP_RESET, ABORT_TIMEOUT), ABORT_TAP_RESET)]:
+        progress(f"abort sources {sources} in one cycle")
+        bench.cfg = cfg
+        await bench.run(cycles=2)
+        start = await bench.start_run(tap=ABORT_TAP_RESET in sources, cycles_before=3)
+        request = start + TIMEOUT_UNIT
+        for source in sources:
+            if source != ABORT_TIMEOUT:
+                abort_at(bench, request, source=source)
+        await bench.run_to_idle(start)
+        check_full_run(bench, start, dict(expect, abort={"request": request, "source": winner,
+                                                         "effective": True}))
+
+
+@cocotb.test()
+async def reset_acknowledge(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    cfg = base_config(params, sessions=1)
+
+    for rise, fall in [(0, 0), (37, 3), (400, 250)]:
+        progress(f"rst_ack rises after {rise} and falls after {fall} cycles")
+        bench.ack_rise, bench.ack_fall = rise, fall
+        await run_once(bench, cfg)
+
+    # Withhold rst_ack and expect one handshake timeout while the block keeps waiting
+    progress("rst_ack does not rise")
+    bench.ack_rise, bench.ack_fall = None, 2
+    bench.cfg = cfg
+    start = await bench.start_run()
+    await bench.run(until=lambda b: b.trace[-1]["rst_req"], limit=20000)
+    request = len(bench.trace) - 1
+    # Wait past two watchdog periods to see that the event comes once
+    await bench.run(cycles=2 * HANDSHAKE_LIMIT + 300)
+    waiting = bench.trace[request:]
+    assert all(s["state"] == STATE_EXIT_REQ and s["test_mode"] and s["rst_req"]
+               and not s["gates_open"] and s["busy"] for s in waiting), "left the request wait"
+    bench.schedule_ack(bench.cycle + 2, 1)
+    await bench.run_to_idle(start)
+    check_full_run(bench, start, {})
+
+    # Hold rst_ack high and expect one handshake timeout in the second wait
+    progress("rst_ack does not fall")
+    bench.ack_rise, bench.ack_fall = 3, None
+    start = await bench.start_run()
+    await bench.run(until=lambda b: b.trace[-1]["state"] == STATE_EXIT_WAIT, limit=20000)
+    waiting_from = len(bench.trace) - 1
+    await bench.run(cycles=HANDSHAKE_LIMIT + 300)
+    waiting = bench.trace[waiting_from:]
+    assert all(s["state"] == STATE_EXIT_WAIT and s["busy"] and not s["test_mode"]
+               and s["gates_open"] and not s["rst_req"] for s in waiting), "left the release wait"
+    bench.schedule_ack(bench.cycle + 2, 0)
+    await bench.run_to_idle(start)
+    check_full_run(bench, start, {})
+    bench.ack_rise, bench.ack_fall = 1, 1
+
+
+@cocotb.test()
+async def reset_in_session(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    cfg = base_config(params, sessions=min(2, params.num_sessions))
+    bench.cfg = cfg
+    start = await bench.start_run()
+    loads = {"count": 0}
+
+    def in_load(b):
+        loads["count"] += b.trace[-1]["shift_load_start"]
+        return loads["count"] >= 3
+    await bench.run(until=in_load, limit=20000)
+    assert bench.trace[-1]["test_mode"] and bench.trace[-1]["busy"], "not in a session"
+
+    # Assert rst_n between edges and expect the outputs to fall back at once
+    progress(f"rst_n low in mid-session, {bench.cycle - start} cycles after START")
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    mission = {"busy": 0, "test_mode": 0, "scan_on": 0, "gates_open": 1, "rst_req": 0,
+               "sess_start": 0, "tp_load": 0, "state": 0, "stop": 0, "evt_done": 0}
+    for name, value in mission.items():
+        assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} during reset"
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    for name, value in mission.items():
+        assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} held in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    # A fresh run passes after the reset
+    progress("fresh run after the reset")
+    bench = SeqBench(dut, cfg)
+    bench.written = {}
+    await bench.run(cycles=4)
+    await run_once(bench, cfg)
+
+
+@cocotb.test()
+async def random_runs(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    rng = make_rng(SEED + 1)
+    kinds = ["none", "check", "enter", "lead", "load", "window", "between", "exit", "tap"]
+    for number in range(RANDOM_RUNS):
+        cfg = random_config(rng, params)
+        for index, sess in enumerate(cfg.sessions):
+            cfg.sessions[index] = replace(sess, patterns=min(sess.patterns, 6))
+            cfg.sessions[index] = replace(cfg.sessions[index], mode=0)
+        assert expected_check(cfg, params)[0] == 0
+        bench.ack_rise = rng.randint(0, 12)
+        bench.ack_fall = rng.randint(0, 12)
+        kind = rng.choice(kinds)
+        if kind == "between" and cfg.run_sessions < 2:
+            kind = "load"
+        session = rng.randint(0, cfg.run_sessions - 1)
+        sess = cfg.sessions[session]
+        progress(f"random run {number + 1}/{RANDOM_RUNS}: {cfg.run_sessions} sessions, "
+                 f"DIV select {cfg.div_sel}, abort {kind}")
+        if kind == "none":
+            await run_once(bench, cfg)
+        elif kind == "tap":
+            await run_with_abort(bench, cfg, "load", tap=True, source=ABORT_TAP_RESET,
+                                 session=session, load=rng.randint(0, sess.patterns),
+                                 offset=rng.randint(0, 3))
+        elif kind in ("load", "window"):
+            await run_with_abort(bench, cfg, kind, session=session,
+                                 load=rng.randint(0, sess.patterns), offset=rng.randint(0, 2))
+        elif kind == "between":
+            await run_with_abort(bench, cfg, kind, session=rng.randint(0, cfg.run_sessions - 2),
+                                 offset=rng.randint(0, 3))
+        elif kind == "lead":
+            await run_with_abort(bench, cfg, kind, session=session, offset=rng.randint(0, 1))
+        else:
+            await run_with_abort(bench, cfg, kind, offset=rng.randint(0, 1))
+
+
+# Builds
+
+SOURCES = [
+    REPO_ROOT / "rtl" / "tech" / "bdf_sync.v",
+    REPO_ROOT / "rtl" / "bdf_seq_check.v",
+    REPO_ROOT / "rtl" / "bdf_seq_session.v",
+    REPO_ROOT / "rtl" / "bdf_seq.v",
+    REPO_ROOT / "rtl" / "sva" / "bdf_seq_checker.sv",
+    REPO_ROOT / "dv" / "units" / "seq" / "bdf_seq_bind.sv",
+]
+
+SHORT_TESTS = ["config_errors_directed", "multi_session_order", "abort_phases", "timeout",
+               "abort_sources_together", "tap_reset", "reset_in_session", "random_runs"]
+
+BUILDS = {
+    "small": ({"MAX_CHAIN_LEN": 8}, None),
+    "wide": ({"MAX_CHAIN_LEN": 4, "NUM_CHANNELS": 16, "NUM_DOMAINS": 8, "PRPG_WIDTH": 64,
+              "NUM_SESSIONS": 8, "NUM_SEEDS": 64, "GOLDEN_DEPTH": 1024}, SHORT_TESTS),
+    "narrow": ({"MAX_CHAIN_LEN": 2, "NUM_CHANNELS": 1, "NUM_DOMAINS": 1, "PRPG_WIDTH": 16,
+                "NUM_SESSIONS": 1, "NUM_SEEDS": 1, "GOLDEN_DEPTH": 1},
+               ["config_errors_directed", "config_errors_random", "abort_phases", "timeout"]),
+}
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_bdf_seq(build):
+    parameters, testcase = BUILDS[build]
+    run_cocotb(
+        "bdf_seq",
+        SOURCES,
+        __name__,
+        includes=[REPO_ROOT / "rtl" / "include"],
+        parameters=parameters,
+        testcase=testcase,
+    )

@@ -1,0 +1,638 @@
+// Bideford-LBIST top level
+
+module bdf_lbist_top #(
+    parameter integer NUM_CHAINS    = 32,
+    parameter integer MAX_CHAIN_LEN = 256,
+    parameter integer NUM_CHANNELS  = 2,
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer PRPG_WIDTH    = 32,
+    parameter integer MISR_WIDTH    = 32,
+    parameter integer NUM_SESSIONS  = 4,
+    parameter integer NUM_SEEDS     = 8,
+    parameter integer GOLDEN_DEPTH  = 32,
+    parameter integer NUM_TP_CTRL   = 16,
+    parameter integer NUM_TP_OBS    = 16,
+    parameter integer CPU_IN_CUT    = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        PSEL,
+    input  wire        PENABLE,
+    input  wire        PWRITE,
+    input  wire [15:0] PADDR,
+    input  wire [31:0] PWDATA,
+    input  wire [ 3:0] PSTRB,
+    input  wire [ 2:0] PPROT,
+    output wire        PREADY,
+    output wire [31:0] PRDATA,
+    output wire        PSLVERR,
+
+    input  wire tck,
+    input  wire tms,
+    input  wire tdi,
+    input  wire trst_n,
+    output wire tdo,
+    output wire tdo_en,
+
+    input  wire [NUM_CHANNELS-1:0] chan_in,
+    output wire [NUM_CHANNELS-1:0] chan_out,
+    output wire                    chan_strobe,
+
+    output wire [  NUM_CHAINS-1:0] cut_si,
+    input  wire [  NUM_CHAINS-1:0] cut_so,
+    output wire [ NUM_DOMAINS-1:0] cut_se,
+    output wire [ NUM_DOMAINS-1:0] cut_clk,
+    output wire                    cut_test_mode,
+    output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
+    output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
+
+    output wire rst_req,
+    input  wire rst_ack,
+
+    output wire irq
+);
+
+  `include "bdf_defs.vh"
+  `include "bdf_regmap.vh"
+  `include "bdf_ps_table.vh"
+
+  localparam integer TP_CTRL_BITS = (NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1;
+  localparam integer TP_OBS_BITS = (NUM_TP_OBS > 0) ? NUM_TP_OBS : 1;
+  localparam integer SLICE_BITS = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1;
+  localparam integer GOLDEN_BITS = (GOLDEN_DEPTH > 1) ? $clog2(GOLDEN_DEPTH) : 1;
+  localparam integer CHAIN_LOG2 = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 0;
+
+  // Reject configurations outside the legal region
+  localparam LEGAL_SIZES = (NUM_CHAINS >= 1) && (NUM_CHAINS <= 512) &&
+      (MAX_CHAIN_LEN >= 2) && (MAX_CHAIN_LEN <= 4096) &&
+      (NUM_CHANNELS >= 1) && (NUM_CHANNELS <= 16) &&
+      (NUM_DOMAINS >= 1) && (NUM_DOMAINS <= 8) &&
+      (PRPG_WIDTH >= 16) && (PRPG_WIDTH <= 64) &&
+      (MISR_WIDTH >= 16) && (MISR_WIDTH <= 64) &&
+      (NUM_SESSIONS >= 1) && (NUM_SESSIONS <= 8) &&
+      (NUM_SEEDS >= 1) && (NUM_SEEDS <= 64) &&
+      (GOLDEN_DEPTH >= 1) && (GOLDEN_DEPTH <= 1024) &&
+      (NUM_TP_CTRL >= 0) && (NUM_TP_CTRL <= 256) &&
+      (NUM_TP_OBS >= 0) && (NUM_TP_OBS <= 256) &&
+      (CPU_IN_CUT >= 0) && (CPU_IN_CUT <= 1);
+  localparam LEGAL_SEPARATION = MAX_CHAIN_LEN <= bdf_ps_sep(PRPG_WIDTH, CHAIN_LOG2);
+
+  generate
+    if (!(LEGAL_SIZES && LEGAL_SEPARATION)) begin : g_illegal
+      bdf_illegal_configuration u_illegal_configuration ();
+    end
+  endgenerate
+
+  // Reset synchronizer
+  wire rst_sync_n;
+
+  bdf_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  // APB slave to register file
+  wire        apb_req_valid;
+  wire        apb_req_write;
+  wire [15:0] apb_req_addr;
+  wire [31:0] apb_req_wdata;
+  wire [ 3:0] apb_req_strb;
+  wire        apb_rsp_valid;
+  wire [31:0] apb_rsp_rdata;
+  wire        apb_rsp_error;
+
+  // Bridge to register file
+  wire        bridge_req_valid;
+  wire        bridge_req_write;
+  wire [15:0] bridge_req_addr;
+  wire [31:0] bridge_req_wdata;
+  wire        bridge_rsp_valid;
+  wire [31:0] bridge_rsp_rdata;
+  wire        bridge_rsp_error;
+  wire        tap_reset_level;
+
+  // Register file outputs
+  wire [                3:0] rf_run_sessions;
+  wire [                1:0] rf_div_sel;
+  wire [                3:0] rf_se_pre;
+  wire [                3:0] rf_se_post;
+  wire [               23:0] rf_timeout;
+  wire [     NUM_CHAINS-1:0] rf_static_mask;
+  wire [                1:0] rf_sess_mode;
+  wire [                7:0] rf_sess_domains;
+  wire [                2:0] rf_sess_fill;
+  wire                       rf_sess_dyn_mask;
+  wire [                6:0] rf_sess_init;
+  wire [               23:0] rf_sess_patterns;
+  wire [               23:0] rf_sess_reseed;
+  wire [               23:0] rf_sess_checkpoint;
+  wire [                5:0] rf_sess_seed_base;
+  wire [                9:0] rf_sess_golden_base;
+  wire [               15:0] rf_sess_pulse_count;
+  wire [               31:0] rf_sess_pulse_start;
+  wire [     PRPG_WIDTH-1:0] rf_sess_mask_seed;
+  wire [              127:0] rf_sess_xslice;
+  wire [                2:0] rf_sess_diag_session;
+  wire [               15:0] rf_sess_diag_interval;
+  wire [   TP_CTRL_BITS-1:0] rf_tp_ctrl;
+  wire [    TP_OBS_BITS-1:0] rf_tp_obs;
+  wire [     PRPG_WIDTH-1:0] rf_seed;
+  wire [     MISR_WIDTH-1:0] rf_golden_rdata;
+  wire                       rf_golden_valid;
+  wire                       rf_start;
+  wire                       rf_start_tap;
+  wire                       rf_abort;
+  wire                       rf_abort_tap;
+  wire                       rf_irq;
+
+  // Sequencer outputs
+  wire                       seq_busy;
+  wire                       seq_test_mode;
+  wire                       seq_tap_started;
+  wire [                3:0] seq_state;
+  wire [                2:0] seq_session;
+  wire [               23:0] seq_pattern;
+  wire [                2:0] seq_sess_sel;
+  wire [                5:0] seq_seed_index;
+  wire                       seq_evt_done;
+  wire                       seq_evt_aborted;
+  wire                       seq_evt_timeout;
+  wire                       seq_evt_cfg_error;
+  wire [                7:0] seq_cfg_code;
+  wire [                2:0] seq_cfg_session;
+  wire                       seq_evt_hs_timeout;
+  wire [                1:0] seq_abort_source;
+  wire                       seq_res_clear;
+  wire                       seq_res_ran;
+  wire                       seq_res_aborted;
+  wire                       seq_sess_start;
+  wire                       seq_stop;
+  wire                       seq_scan_on;
+  wire                       seq_gates_open;
+  wire                       seq_tp_load;
+  wire                       seq_tp_clear;
+  wire [                1:0] seq_div_sel;
+  wire [                3:0] seq_se_pre;
+  wire [                3:0] seq_se_post;
+  wire [                4:0] seq_nslot;
+  wire [                6:0] seq_window;
+  wire [    NUM_DOMAINS-1:0] seq_domains;
+  wire [                15:0] seq_pulse_count;
+  wire [                31:0] seq_pulse_start;
+  wire [                1:0] seq_mode;
+  wire [                6:0] seq_init;
+  wire [                2:0] seq_fill;
+  wire                       seq_dyn_mask;
+  wire [     PRPG_WIDTH-1:0] seq_mask_seed;
+  wire [              127:0] seq_xslice;
+  wire                       seq_load_first;
+  wire                       seq_interval_end;
+  wire                       seq_reseed_next;
+  wire [               15:0] seq_interval;
+  wire [                9:0] seq_golden_base;
+
+  // Shift controller outputs
+  wire                       shift_pulse_early;
+  wire                       shift_capture_valid;
+  wire [                3:0] shift_capture_slot;
+  wire                       shift_slice;
+  wire                       shift_slice_first;
+  wire [     SLICE_BITS-1:0] shift_slice_index;
+  wire                       shift_lead_w0;
+  wire                       shift_window_w0;
+  wire                       shift_tail_w0;
+  wire                       shift_load_start;
+  wire                       shift_done;
+  wire                       shift_topup_clear;
+  wire                       shift_topup_inject;
+
+  // Datapath
+  wire [     PRPG_WIDTH-1:0] prpg_ring;
+  wire [     PRPG_WIDTH-1:0] prpg_toggle;
+  wire [     PRPG_WIDTH-1:0] prpg_mask_seed;
+  wire [     NUM_CHAINS-1:0] ps_bits;
+  wire [     NUM_CHAINS-1:0] xmask_bits;
+  wire [     MISR_WIDTH-1:0] cmp_misr_in;
+  wire                       cmp_misr_valid;
+  wire [     MISR_WIDTH-1:0] misr_state;
+
+  // Diagnosis outputs
+  wire                       diag_misr_clear;
+  wire                       diag_golden_req;
+  wire [    GOLDEN_BITS-1:0] diag_golden_index;
+  wire                       diag_res_update;
+  wire                       diag_res_fail_first;
+  wire [               15:0] diag_res_interval;
+  wire [               23:0] diag_res_pattern;
+  wire [     MISR_WIDTH-1:0] diag_res_signature;
+  wire                       diag_evt_fail;
+
+  // Test access is not built yet: the bridge stays idle and TDO is never driven
+  assign bridge_req_valid = 1'b0;
+  assign bridge_req_write = 1'b0;
+  assign bridge_req_addr = 16'd0;
+  assign bridge_req_wdata = 32'd0;
+  assign tap_reset_level = 1'b0;
+  assign tdo = 1'b0;
+  assign tdo_en = 1'b0;
+
+  // Raw unload is not built yet
+  assign chan_out = {NUM_CHANNELS{1'b0}};
+
+  bdf_apb_slave #(
+      .CPU_IN_CUT(CPU_IN_CUT)
+  ) u_apb_slave (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .PSEL(PSEL),
+      .PENABLE(PENABLE),
+      .PWRITE(PWRITE),
+      .PADDR(PADDR),
+      .PWDATA(PWDATA),
+      .PSTRB(PSTRB),
+      .PPROT(PPROT),
+      .PREADY(PREADY),
+      .PRDATA(PRDATA),
+      .PSLVERR(PSLVERR),
+      .seq_test_mode(seq_test_mode),
+      .apb_req_valid(apb_req_valid),
+      .apb_req_write(apb_req_write),
+      .apb_req_addr(apb_req_addr),
+      .apb_req_wdata(apb_req_wdata),
+      .apb_req_strb(apb_req_strb),
+      .apb_rsp_valid(apb_rsp_valid),
+      .apb_rsp_rdata(apb_rsp_rdata),
+      .apb_rsp_error(apb_rsp_error)
+  );
+
+  bdf_regfile #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .PRPG_WIDTH(PRPG_WIDTH),
+      .MISR_WIDTH(MISR_WIDTH),
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .NUM_SEEDS(NUM_SEEDS),
+      .GOLDEN_DEPTH(GOLDEN_DEPTH),
+      .NUM_TP_CTRL(NUM_TP_CTRL),
+      .NUM_TP_OBS(NUM_TP_OBS)
+  ) u_regfile (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .apb_req_valid(apb_req_valid),
+      .apb_req_write(apb_req_write),
+      .apb_req_addr(apb_req_addr),
+      .apb_req_wdata(apb_req_wdata),
+      .apb_req_strb(apb_req_strb),
+      .apb_rsp_valid(apb_rsp_valid),
+      .apb_rsp_rdata(apb_rsp_rdata),
+      .apb_rsp_error(apb_rsp_error),
+      .bridge_req_valid(bridge_req_valid),
+      .bridge_req_write(bridge_req_write),
+      .bridge_req_addr(bridge_req_addr),
+      .bridge_req_wdata(bridge_req_wdata),
+      .bridge_rsp_valid(bridge_rsp_valid),
+      .bridge_rsp_rdata(bridge_rsp_rdata),
+      .bridge_rsp_error(bridge_rsp_error),
+      .rf_run_sessions(rf_run_sessions),
+      .rf_div_sel(rf_div_sel),
+      .rf_se_pre(rf_se_pre),
+      .rf_se_post(rf_se_post),
+      .rf_timeout(rf_timeout),
+      .rf_static_mask(rf_static_mask),
+      .rf_sess_mode(rf_sess_mode),
+      .rf_sess_domains(rf_sess_domains),
+      .rf_sess_fill(rf_sess_fill),
+      .rf_sess_dyn_mask(rf_sess_dyn_mask),
+      .rf_sess_init(rf_sess_init),
+      .rf_sess_patterns(rf_sess_patterns),
+      .rf_sess_reseed(rf_sess_reseed),
+      .rf_sess_checkpoint(rf_sess_checkpoint),
+      .rf_sess_seed_base(rf_sess_seed_base),
+      .rf_sess_golden_base(rf_sess_golden_base),
+      .rf_sess_pulse_count(rf_sess_pulse_count),
+      .rf_sess_pulse_start(rf_sess_pulse_start),
+      .rf_sess_mask_seed(rf_sess_mask_seed),
+      .rf_sess_xslice(rf_sess_xslice),
+      .rf_sess_diag_session(rf_sess_diag_session),
+      .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_tp_ctrl(rf_tp_ctrl),
+      .rf_tp_obs(rf_tp_obs),
+      .rf_seed(rf_seed),
+      .rf_golden_rdata(rf_golden_rdata),
+      .rf_golden_valid(rf_golden_valid),
+      .rf_start(rf_start),
+      .rf_start_tap(rf_start_tap),
+      .rf_abort(rf_abort),
+      .rf_abort_tap(rf_abort_tap),
+      .rf_irq(rf_irq),
+      .seq_busy(seq_busy),
+      .seq_test_mode(seq_test_mode),
+      .seq_tap_started(seq_tap_started),
+      .seq_rst_req(rst_req),
+      .seq_state(seq_state),
+      .seq_session(seq_session),
+      .seq_pattern(seq_pattern),
+      .seq_sess_sel(seq_sess_sel),
+      .seq_seed_index(seq_seed_index),
+      .seq_evt_done(seq_evt_done),
+      .seq_evt_aborted(seq_evt_aborted),
+      .seq_evt_timeout(seq_evt_timeout),
+      .seq_evt_cfg_error(seq_evt_cfg_error),
+      .seq_cfg_code(seq_cfg_code),
+      .seq_cfg_session(seq_cfg_session),
+      .seq_evt_hs_timeout(seq_evt_hs_timeout),
+      .seq_abort_source(seq_abort_source),
+      .seq_res_clear(seq_res_clear),
+      .seq_res_ran(seq_res_ran),
+      .seq_res_aborted(seq_res_aborted),
+      .diag_golden_req(diag_golden_req),
+      .diag_golden_index(diag_golden_index),
+      .diag_res_update(diag_res_update),
+      .diag_res_fail_first(diag_res_fail_first),
+      .diag_res_interval(diag_res_interval),
+      .diag_res_pattern(diag_res_pattern),
+      .diag_res_signature(diag_res_signature),
+      .diag_evt_fail(diag_evt_fail)
+  );
+
+  bdf_seq #(
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .PRPG_WIDTH(PRPG_WIDTH),
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .NUM_SEEDS(NUM_SEEDS),
+      .GOLDEN_DEPTH(GOLDEN_DEPTH)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rf_start(rf_start),
+      .rf_start_tap(rf_start_tap),
+      .rf_abort(rf_abort),
+      .rf_abort_tap(rf_abort_tap),
+      .tap_reset_level(tap_reset_level),
+      .rst_ack(rst_ack),
+      .rf_run_sessions(rf_run_sessions),
+      .rf_div_sel(rf_div_sel),
+      .rf_se_pre(rf_se_pre),
+      .rf_se_post(rf_se_post),
+      .rf_timeout(rf_timeout),
+      .rf_sess_mode(rf_sess_mode),
+      .rf_sess_domains(rf_sess_domains),
+      .rf_sess_fill(rf_sess_fill),
+      .rf_sess_dyn_mask(rf_sess_dyn_mask),
+      .rf_sess_init(rf_sess_init),
+      .rf_sess_patterns(rf_sess_patterns),
+      .rf_sess_reseed(rf_sess_reseed),
+      .rf_sess_checkpoint(rf_sess_checkpoint),
+      .rf_sess_seed_base(rf_sess_seed_base),
+      .rf_sess_golden_base(rf_sess_golden_base),
+      .rf_sess_pulse_count(rf_sess_pulse_count),
+      .rf_sess_pulse_start(rf_sess_pulse_start),
+      .rf_sess_mask_seed(rf_sess_mask_seed),
+      .rf_sess_xslice(rf_sess_xslice),
+      .shift_load_start(shift_load_start),
+      .shift_done(shift_done),
+      .seq_busy(seq_busy),
+      .seq_test_mode(seq_test_mode),
+      .seq_tap_started(seq_tap_started),
+      .seq_rst_req(rst_req),
+      .seq_state(seq_state),
+      .seq_session(seq_session),
+      .seq_pattern(seq_pattern),
+      .seq_sess_sel(seq_sess_sel),
+      .seq_seed_index(seq_seed_index),
+      .seq_evt_done(seq_evt_done),
+      .seq_evt_aborted(seq_evt_aborted),
+      .seq_evt_timeout(seq_evt_timeout),
+      .seq_evt_cfg_error(seq_evt_cfg_error),
+      .seq_cfg_code(seq_cfg_code),
+      .seq_cfg_session(seq_cfg_session),
+      .seq_evt_hs_timeout(seq_evt_hs_timeout),
+      .seq_abort_source(seq_abort_source),
+      .seq_res_clear(seq_res_clear),
+      .seq_res_ran(seq_res_ran),
+      .seq_res_aborted(seq_res_aborted),
+      .seq_sess_start(seq_sess_start),
+      .seq_stop(seq_stop),
+      .seq_scan_on(seq_scan_on),
+      .seq_gates_open(seq_gates_open),
+      .seq_tp_load(seq_tp_load),
+      .seq_tp_clear(seq_tp_clear),
+      .seq_div_sel(seq_div_sel),
+      .seq_se_pre(seq_se_pre),
+      .seq_se_post(seq_se_post),
+      .seq_nslot(seq_nslot),
+      .seq_window(seq_window),
+      .seq_domains(seq_domains),
+      .seq_pulse_count(seq_pulse_count),
+      .seq_pulse_start(seq_pulse_start),
+      .seq_mode(seq_mode),
+      .seq_init(seq_init),
+      .seq_fill(seq_fill),
+      .seq_dyn_mask(seq_dyn_mask),
+      .seq_mask_seed(seq_mask_seed),
+      .seq_xslice(seq_xslice),
+      .seq_load_first(seq_load_first),
+      .seq_interval_end(seq_interval_end),
+      .seq_reseed_next(seq_reseed_next),
+      .seq_interval(seq_interval),
+      .seq_golden_base(seq_golden_base)
+  );
+
+  assign cut_test_mode = seq_test_mode;
+
+  // Hold the interrupt quiet while a CPU inside the CUT is being scanned
+  generate
+    if (CPU_IN_CUT != 0) begin : g_cpu_in_cut
+      assign irq = rf_irq & ~seq_test_mode;
+    end else begin : g_cpu_outside
+      assign irq = rf_irq;
+    end
+  endgenerate
+
+  bdf_shift_ctrl #(
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+  ) u_shift_ctrl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .seq_sess_start(seq_sess_start),
+      .seq_stop(seq_stop),
+      .seq_scan_on(seq_scan_on),
+      .seq_div_sel(seq_div_sel),
+      .seq_se_pre(seq_se_pre),
+      .seq_se_post(seq_se_post),
+      .seq_nslot(seq_nslot),
+      .seq_window(seq_window),
+      .seq_domains(seq_domains),
+      .seq_mode(seq_mode),
+      .seq_init(seq_init),
+      .cut_se(cut_se),
+      .chan_strobe(chan_strobe),
+      .shift_pulse_early(shift_pulse_early),
+      .shift_capture_valid(shift_capture_valid),
+      .shift_capture_slot(shift_capture_slot),
+      .shift_slice(shift_slice),
+      .shift_slice_first(shift_slice_first),
+      .shift_slice_index(shift_slice_index),
+      .shift_lead_w0(shift_lead_w0),
+      .shift_window_w0(shift_window_w0),
+      .shift_tail_w0(shift_tail_w0),
+      .shift_load_start(shift_load_start),
+      .shift_done(shift_done),
+      .shift_topup_clear(shift_topup_clear),
+      .shift_topup_inject(shift_topup_inject)
+  );
+
+  bdf_occ #(
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_occ (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .seq_gates_open(seq_gates_open),
+      .seq_domains(seq_domains),
+      .seq_pulse_count(seq_pulse_count),
+      .seq_pulse_start(seq_pulse_start),
+      .shift_pulse_early(shift_pulse_early),
+      .shift_capture_valid(shift_capture_valid),
+      .shift_capture_slot(shift_capture_slot),
+      .cut_clk(cut_clk)
+  );
+
+  bdf_tp_ctrl #(
+      .TP_CTRL_BITS(TP_CTRL_BITS),
+      .TP_OBS_BITS (TP_OBS_BITS)
+  ) u_tp_ctrl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .seq_tp_load(seq_tp_load),
+      .seq_tp_clear(seq_tp_clear),
+      .rf_tp_ctrl(rf_tp_ctrl),
+      .rf_tp_obs(rf_tp_obs),
+      .cut_tp_ctrl_en(cut_tp_ctrl_en),
+      .cut_tp_obs_en(cut_tp_obs_en)
+  );
+
+  bdf_prpg #(
+      .PRPG_WIDTH  (PRPG_WIDTH),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_prpg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rf_seed(rf_seed),
+      .seq_mode(seq_mode),
+      .seq_reseed_next(seq_reseed_next),
+      .shift_lead_w0(shift_lead_w0),
+      .shift_window_w0(shift_window_w0),
+      .shift_slice(shift_slice),
+      .shift_topup_clear(shift_topup_clear),
+      .shift_topup_inject(shift_topup_inject),
+      .chan_in(chan_in),
+      .prpg_ring(prpg_ring),
+      .prpg_toggle(prpg_toggle),
+      .prpg_mask_seed(prpg_mask_seed)
+  );
+
+  bdf_phase_shifter #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .PRPG_WIDTH(PRPG_WIDTH)
+  ) u_phase_shifter (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ring(prpg_ring),
+      .ps_bits(ps_bits)
+  );
+
+  bdf_scan_in #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .PRPG_WIDTH(PRPG_WIDTH)
+  ) u_scan_in (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ps_bits(ps_bits),
+      .prpg_toggle(prpg_toggle),
+      .seq_fill(seq_fill),
+      .seq_mode(seq_mode),
+      .shift_slice(shift_slice),
+      .shift_slice_first(shift_slice_first),
+      .cut_si(cut_si)
+  );
+
+  bdf_xmask #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .PRPG_WIDTH(PRPG_WIDTH)
+  ) u_xmask (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rf_static_mask(rf_static_mask),
+      .seq_mode(seq_mode),
+      .seq_dyn_mask(seq_dyn_mask),
+      .seq_mask_seed(seq_mask_seed),
+      .seq_xslice(seq_xslice),
+      .prpg_mask_seed(prpg_mask_seed),
+      .shift_slice(shift_slice),
+      .shift_slice_first(shift_slice_first),
+      .shift_slice_index(shift_slice_index),
+      .xmask_bits(xmask_bits)
+  );
+
+  bdf_compactor #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MISR_WIDTH(MISR_WIDTH)
+  ) u_compactor (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cut_so(cut_so),
+      .shift_slice(shift_slice),
+      .seq_load_first(seq_load_first),
+      .xmask_bits(xmask_bits),
+      .cmp_misr_in(cmp_misr_in),
+      .cmp_misr_valid(cmp_misr_valid)
+  );
+
+  bdf_misr #(
+      .MISR_WIDTH(MISR_WIDTH)
+  ) u_misr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .diag_misr_clear(diag_misr_clear),
+      .cmp_misr_in(cmp_misr_in),
+      .cmp_misr_valid(cmp_misr_valid),
+      .misr_state(misr_state)
+  );
+
+  bdf_diag #(
+      .MISR_WIDTH  (MISR_WIDTH),
+      .GOLDEN_DEPTH(GOLDEN_DEPTH)
+  ) u_diag (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .misr_state(misr_state),
+      .seq_sess_start(seq_sess_start),
+      .seq_interval_end(seq_interval_end),
+      .seq_interval(seq_interval),
+      .seq_pattern(seq_pattern),
+      .seq_golden_base(seq_golden_base),
+      .shift_lead_w0(shift_lead_w0),
+      .shift_window_w0(shift_window_w0),
+      .shift_tail_w0(shift_tail_w0),
+      .rf_golden_rdata(rf_golden_rdata),
+      .rf_golden_valid(rf_golden_valid),
+      .diag_misr_clear(diag_misr_clear),
+      .diag_golden_req(diag_golden_req),
+      .diag_golden_index(diag_golden_index),
+      .diag_res_update(diag_res_update),
+      .diag_res_fail_first(diag_res_fail_first),
+      .diag_res_interval(diag_res_interval),
+      .diag_res_pattern(diag_res_pattern),
+      .diag_res_signature(diag_res_signature),
+      .diag_evt_fail(diag_evt_fail)
+  );
+
+endmodule

@@ -1,0 +1,238 @@
+// Sequencer configuration check
+
+module bdf_seq_check #(
+    parameter integer MAX_CHAIN_LEN = 256,
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer NUM_SESSIONS  = 4,
+    parameter integer NUM_SEEDS     = 8,
+    parameter integer GOLDEN_DEPTH  = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire check_run,
+
+    input wire [3:0] rf_run_sessions,
+    input wire [1:0] rf_div_sel,
+    input wire [3:0] rf_se_pre,
+    input wire [3:0] rf_se_post,
+
+    input wire [  1:0] rf_sess_mode,
+    input wire [  7:0] rf_sess_domains,
+    input wire [  2:0] rf_sess_fill,
+    input wire         rf_sess_dyn_mask,
+    input wire [ 23:0] rf_sess_patterns,
+    input wire [ 23:0] rf_sess_reseed,
+    input wire [ 23:0] rf_sess_checkpoint,
+    input wire [  5:0] rf_sess_seed_base,
+    input wire [  9:0] rf_sess_golden_base,
+    input wire [ 15:0] rf_sess_pulse_count,
+    input wire [ 31:0] rf_sess_pulse_start,
+    input wire [127:0] rf_sess_xslice,
+
+    output wire [2:0] check_sess_sel,
+    output wire       check_done,
+    output reg  [7:0] check_code
+);
+
+  `include "bdf_defs.vh"
+  `include "bdf_regmap.vh"
+
+  localparam integer MAX_DOMAINS = 8;
+  localparam integer SEED_AVAIL_BITS = 7;
+  localparam integer GOLDEN_AVAIL_BITS = 11;
+  localparam integer SEED_LIMIT_BITS = RM_COUNT_WIDTH + SEED_AVAIL_BITS;
+  localparam integer GOLDEN_LIMIT_BITS = RM_COUNT_WIDTH + GOLDEN_AVAIL_BITS;
+
+  localparam integer DOMAIN_VALID_VALUE = (1 << NUM_DOMAINS) - 1;
+  localparam [3:0] SESSION_LIMIT = NUM_SESSIONS[3:0];
+  localparam [7:0] DOMAIN_VALID = DOMAIN_VALID_VALUE[7:0];
+  localparam [5:0] PULSE_SLOTS = CAPTURE_SLOTS[5:0];
+  localparam [RM_XSLICE_INDEX_WIDTH:0] XSLICE_LIMIT = MAX_CHAIN_LEN[RM_XSLICE_INDEX_WIDTH:0];
+  localparam [SEED_AVAIL_BITS-1:0] SEED_TOTAL = NUM_SEEDS[SEED_AVAIL_BITS-1:0];
+  localparam [GOLDEN_AVAIL_BITS-1:0] GOLDEN_TOTAL = GOLDEN_DEPTH[GOLDEN_AVAIL_BITS-1:0];
+
+  // Name the steps of one session
+  localparam [2:0] STEP_SELECT = 3'd0;
+  localparam [2:0] STEP_FIELDS = 3'd1;
+  localparam [2:0] STEP_PRODUCTS = 3'd2;
+  localparam [2:0] STEP_COMPARE = 3'd3;
+  localparam [2:0] STEP_DECIDE = 3'd4;
+
+  reg  [2:0] check_step_q;
+  reg  [2:0] check_sess_q;
+
+  wire       check_last_sess = ({1'b0, check_sess_q} + 4'd1) == rf_run_sessions;
+  wire       check_decide = check_run && (check_step_q == STEP_DECIDE);
+
+  assign check_sess_sel = check_sess_q;
+  assign check_done = check_decide && ((check_code != CFG_OK) || check_last_sess);
+
+  // Walk the sessions of the run
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_step_q <= STEP_SELECT;
+      check_sess_q <= 3'd0;
+    end else if (!check_run) begin
+      check_step_q <= STEP_SELECT;
+      check_sess_q <= 3'd0;
+    end else if (check_decide) begin
+      check_step_q <= STEP_SELECT;
+      check_sess_q <= check_sess_q + 3'd1;
+    end else begin
+      check_step_q <= check_step_q + 3'd1;
+    end
+  end
+
+  // Decode the global fields
+  reg [7:0] global_code;
+
+  always @* begin
+    if ((rf_run_sessions == 4'd0) || (rf_run_sessions > SESSION_LIMIT)) begin
+      global_code = CFG_ERR_SESSION_COUNT;
+    end else if (rf_div_sel == 2'd3) begin
+      global_code = CFG_ERR_DIV;
+    end else if (rf_se_pre == 4'd0) begin
+      global_code = CFG_ERR_SE_PRE;
+    end else if (rf_se_post == 4'd0) begin
+      global_code = CFG_ERR_SE_POST;
+    end else begin
+      global_code = CFG_OK;
+    end
+  end
+
+  // Find pulse programs past the last slot and X slices past the chain
+  reg [MAX_DOMAINS-1:0] pulse_over;
+  reg [RM_XSLICE_ENTRIES-1:0] xslice_over;
+  reg [5:0] pulse_end;
+  reg [15:0] xslice_entry;
+  integer domain;
+  integer entry;
+
+  always @* begin
+    pulse_over = {MAX_DOMAINS{1'b0}};
+    pulse_end  = 6'd0;
+    for (domain = 0; domain < MAX_DOMAINS; domain = domain + 1) begin
+      pulse_end = {2'b00, rf_sess_pulse_start[RM_PULSE_START_FIELD*domain+:RM_PULSE_START_FIELD]} +
+          {4'd0, rf_sess_pulse_count[RM_PULSE_COUNT_FIELD*domain+:RM_PULSE_COUNT_FIELD]} + 6'd1;
+      pulse_over[domain] = rf_sess_domains[domain] && (pulse_end > PULSE_SLOTS);
+    end
+  end
+
+  always @* begin
+    xslice_over  = {RM_XSLICE_ENTRIES{1'b0}};
+    xslice_entry = 16'd0;
+    for (entry = 0; entry < RM_XSLICE_ENTRIES; entry = entry + 1) begin
+      xslice_entry = rf_sess_xslice[16*entry+:16];
+      xslice_over[entry] = xslice_entry[RM_XSLICE_VALID_BIT] &&
+          ({1'b0, xslice_entry[RM_XSLICE_INDEX_WIDTH-1:0]} >= XSLICE_LIMIT);
+    end
+  end
+
+  // Check the fields and find the table space left
+  reg [7:0] global_code_s1;
+  reg mode_bad_s1;
+  reg patterns_zero_s1;
+  reg domains_bad_s1;
+  reg pulses_bad_s1;
+  reg fill_bad_s1;
+  reg xslice_bad_s1;
+  reg [23:0] patterns_s1;
+  reg [23:0] reseed_s1;
+  reg [23:0] checkpoint_s1;
+  reg seeds_over_s1;
+  reg goldens_over_s1;
+  reg [SEED_AVAIL_BITS-1:0] seeds_avail_s1;
+  reg [GOLDEN_AVAIL_BITS-1:0] goldens_avail_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_code_s1   <= CFG_OK;
+      mode_bad_s1      <= 1'b0;
+      patterns_zero_s1 <= 1'b0;
+      domains_bad_s1   <= 1'b0;
+      pulses_bad_s1    <= 1'b0;
+      fill_bad_s1      <= 1'b0;
+      xslice_bad_s1    <= 1'b0;
+      patterns_s1      <= 24'd0;
+      reseed_s1        <= 24'd0;
+      checkpoint_s1    <= 24'd0;
+      seeds_over_s1    <= 1'b0;
+      goldens_over_s1  <= 1'b0;
+      seeds_avail_s1   <= {SEED_AVAIL_BITS{1'b0}};
+      goldens_avail_s1 <= {GOLDEN_AVAIL_BITS{1'b0}};
+    end else if (check_run && (check_step_q == STEP_FIELDS)) begin
+      global_code_s1 <= global_code;
+      // Modes other than BIST are refused until the decompressor and the re-run are built
+      mode_bad_s1 <= (rf_sess_mode != MODE_BIST);
+      patterns_zero_s1 <= (rf_sess_patterns == 24'd0);
+      domains_bad_s1 <= (rf_sess_domains == 8'd0) || ((rf_sess_domains & ~DOMAIN_VALID) != 8'd0);
+      pulses_bad_s1 <= |pulse_over;
+      fill_bad_s1 <= (rf_sess_fill > FILL_15_16);
+      xslice_bad_s1 <= rf_sess_dyn_mask && (|xslice_over);
+      patterns_s1 <= rf_sess_patterns;
+      reseed_s1 <= rf_sess_reseed;
+      checkpoint_s1 <= rf_sess_checkpoint;
+      seeds_over_s1 <= ({1'b0, rf_sess_seed_base} >= SEED_TOTAL);
+      goldens_over_s1 <= ({1'b0, rf_sess_golden_base} >= GOLDEN_TOTAL);
+      seeds_avail_s1 <= SEED_TOTAL - {1'b0, rf_sess_seed_base};
+      goldens_avail_s1 <= GOLDEN_TOTAL - {1'b0, rf_sess_golden_base};
+    end
+  end
+
+  // Multiply out the patterns that the free seeds and goldens cover
+  reg [  SEED_LIMIT_BITS-1:0] seeds_limit_s2;
+  reg [GOLDEN_LIMIT_BITS-1:0] goldens_limit_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeds_limit_s2   <= {SEED_LIMIT_BITS{1'b0}};
+      goldens_limit_s2 <= {GOLDEN_LIMIT_BITS{1'b0}};
+    end else if (check_run && (check_step_q == STEP_PRODUCTS)) begin
+      seeds_limit_s2   <= reseed_s1 * seeds_avail_s1;
+      goldens_limit_s2 <= checkpoint_s1 * goldens_avail_s1;
+    end
+  end
+
+  // Compare the pattern count with the limits
+  reg seeds_bad_s3;
+  reg goldens_bad_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeds_bad_s3   <= 1'b0;
+      goldens_bad_s3 <= 1'b0;
+    end else if (check_run && (check_step_q == STEP_COMPARE)) begin
+      seeds_bad_s3 <= seeds_over_s1 ||
+          ((reseed_s1 != 24'd0) && ({{SEED_AVAIL_BITS{1'b0}}, patterns_s1} > seeds_limit_s2));
+      goldens_bad_s3 <= goldens_over_s1 || ((checkpoint_s1 != 24'd0) &&
+          ({{GOLDEN_AVAIL_BITS{1'b0}}, patterns_s1} > goldens_limit_s2));
+    end
+  end
+
+  // Report the first failing check in table order
+  always @* begin
+    if (global_code_s1 != CFG_OK) begin
+      check_code = global_code_s1;
+    end else if (mode_bad_s1) begin
+      check_code = CFG_ERR_MODE;
+    end else if (patterns_zero_s1) begin
+      check_code = CFG_ERR_PATTERNS;
+    end else if (domains_bad_s1) begin
+      check_code = CFG_ERR_DOMAINS;
+    end else if (pulses_bad_s1) begin
+      check_code = CFG_ERR_PULSES;
+    end else if (seeds_bad_s3) begin
+      check_code = CFG_ERR_SEEDS;
+    end else if (goldens_bad_s3) begin
+      check_code = CFG_ERR_GOLDENS;
+    end else if (fill_bad_s1) begin
+      check_code = CFG_ERR_FILL;
+    end else if (xslice_bad_s1) begin
+      check_code = CFG_ERR_XSLICE;
+    end else begin
+      check_code = CFG_OK;
+    end
+  end
+
+endmodule

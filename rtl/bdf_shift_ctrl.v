@@ -1,0 +1,293 @@
+// Shift and capture timing engine
+
+module bdf_shift_ctrl #(
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer MAX_CHAIN_LEN = 256
+) (
+    input  wire                                                         clk,
+    input  wire                                                         rst_n,
+    input  wire                                                         seq_sess_start,
+    input  wire                                                         seq_stop,
+    input  wire                                                         seq_scan_on,
+    input  wire [                                                  1:0] seq_div_sel,
+    input  wire [                                                  3:0] seq_se_pre,
+    input  wire [                                                  3:0] seq_se_post,
+    input  wire [                                                  4:0] seq_nslot,
+    input  wire [                                                  6:0] seq_window,
+    input  wire [                                      NUM_DOMAINS-1:0] seq_domains,
+    input  wire [                                                  1:0] seq_mode,
+    input  wire [                                                  6:0] seq_init,
+    output reg  [                                      NUM_DOMAINS-1:0] cut_se,
+    output reg                                                          chan_strobe,
+    output reg                                                          shift_pulse_early,
+    output reg                                                          shift_capture_valid,
+    output reg  [                                                  3:0] shift_capture_slot,
+    output reg                                                          shift_slice,
+    output reg                                                          shift_slice_first,
+    output reg  [((MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1)-1:0] shift_slice_index,
+    output reg                                                          shift_lead_w0,
+    output reg                                                          shift_window_w0,
+    output reg                                                          shift_tail_w0,
+    output reg                                                          shift_load_start,
+    output reg                                                          shift_done,
+    output reg                                                          shift_topup_clear,
+    output reg                                                          shift_topup_inject
+);
+
+  `include "bdf_defs.vh"
+
+  localparam integer SLICE_BITS = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1;
+  localparam integer GAP_BITS = 8;
+  localparam integer LOAD_LAST_PERIOD = MAX_CHAIN_LEN - 2;
+  localparam [SLICE_BITS-1:0] SLICE_BEFORE_LAST = LOAD_LAST_PERIOD[SLICE_BITS-1:0];
+  localparam [GAP_BITS-1:0] TAIL_LENGTH = TAIL_CYCLES[GAP_BITS-1:0];
+
+  // SE_POST only matters through the window length, which the sequencer computes
+  wire unused_se_post = ^seq_se_post;
+
+  // Shift period
+  reg [3:0] shift_div;
+
+  always @* begin
+    case (seq_div_sel)
+      DIV_SEL_2: shift_div = 4'd2;
+      DIV_SEL_4: shift_div = 4'd4;
+      default:   shift_div = 4'd8;
+    endcase
+  end
+
+  wire [         3:0] shift_half = {1'b0, shift_div[3:1]};
+  wire [GAP_BITS-1:0] shift_div_wide = {{(GAP_BITS - 4) {1'b0}}, shift_div};
+  wire [GAP_BITS-1:0] shift_half_wide = {{(GAP_BITS - 4) {1'b0}}, shift_half};
+  wire [GAP_BITS-1:0] shift_window_wide = {1'b0, seq_window};
+  wire [GAP_BITS-1:0] shift_init_wide = {1'b0, seq_init};
+  wire [GAP_BITS-1:0] shift_se_pre_wide = {{(GAP_BITS - 4) {1'b0}}, seq_se_pre};
+  wire [GAP_BITS-1:0] shift_nslot_wide = {{(GAP_BITS - 5) {1'b0}}, seq_nslot};
+  wire [GAP_BITS-1:0] shift_w0_at = shift_div_wide + shift_half_wide;
+  wire [GAP_BITS-1:0] shift_cap_first = shift_w0_at + shift_se_pre_wide - 8'd2;
+  wire [GAP_BITS-1:0] shift_slice0_at = shift_div_wide + shift_window_wide - 8'd1;
+
+  // Register the event positions of the session
+  reg  [         2:0] shift_div_last_q;
+  reg  [         2:0] shift_early_phase_q;
+  reg  [         2:0] shift_slice_phase_q;
+  reg                 shift_early_last_en_q;
+  reg  [GAP_BITS-1:0] shift_early_last_q;
+  reg  [GAP_BITS-1:0] shift_w0_strobe_q;
+  reg  [GAP_BITS-1:0] shift_se_fall_q;
+  reg  [GAP_BITS-1:0] shift_se_rise_q;
+  reg  [GAP_BITS-1:0] shift_cap_first_q;
+  reg  [GAP_BITS-1:0] shift_cap_end_q;
+  reg  [GAP_BITS-1:0] shift_init_first_q;
+  reg  [GAP_BITS-1:0] shift_init_last_q;
+  reg  [GAP_BITS-1:0] shift_slice0_q;
+  reg  [GAP_BITS-1:0] shift_early0_q;
+  reg  [GAP_BITS-1:0] shift_gap_last_q;
+  reg  [GAP_BITS-1:0] shift_tail_end_q;
+  reg                 shift_topup_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_div_last_q      <= 3'd0;
+      shift_early_phase_q   <= 3'd0;
+      shift_slice_phase_q   <= 3'd0;
+      shift_early_last_en_q <= 1'b0;
+      shift_early_last_q    <= {GAP_BITS{1'b0}};
+      shift_w0_strobe_q     <= {GAP_BITS{1'b0}};
+      shift_se_fall_q       <= {GAP_BITS{1'b0}};
+      shift_se_rise_q       <= {GAP_BITS{1'b0}};
+      shift_cap_first_q     <= {GAP_BITS{1'b0}};
+      shift_cap_end_q       <= {GAP_BITS{1'b0}};
+      shift_init_first_q    <= {GAP_BITS{1'b0}};
+      shift_init_last_q     <= {GAP_BITS{1'b0}};
+      shift_slice0_q        <= {GAP_BITS{1'b0}};
+      shift_early0_q        <= {GAP_BITS{1'b0}};
+      shift_gap_last_q      <= {GAP_BITS{1'b0}};
+      shift_tail_end_q      <= {GAP_BITS{1'b0}};
+      shift_topup_q         <= 1'b0;
+    end else begin
+      shift_div_last_q      <= shift_div[2:0] - 3'd1;
+      shift_early_phase_q   <= shift_div[2:0] - 3'd2;
+      shift_slice_phase_q   <= shift_half[2:0] - 3'd1;
+      shift_early_last_en_q <= (shift_half > 4'd1);
+      shift_early_last_q    <= shift_half_wide - 8'd2;
+      shift_w0_strobe_q     <= shift_w0_at - 8'd1;
+      shift_se_fall_q       <= shift_w0_at;
+      shift_se_rise_q       <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
+      shift_cap_first_q     <= shift_cap_first;
+      shift_cap_end_q       <= shift_cap_first + shift_nslot_wide;
+      shift_init_first_q    <= shift_slice0_at - 8'd1 - shift_init_wide;
+      shift_init_last_q     <= shift_slice0_at - 8'd2;
+      shift_slice0_q        <= shift_slice0_at;
+      shift_early0_q        <= shift_w0_at + shift_window_wide - 8'd2;
+      shift_gap_last_q      <= shift_w0_at + shift_window_wide - 8'd1;
+      shift_tail_end_q      <= shift_w0_at + TAIL_LENGTH;
+      shift_topup_q         <= (seq_mode == MODE_TOPUP);
+    end
+  end
+
+  // Timeline counters
+  //
+  // The counters run one cycle ahead of the registered outputs, so every output is a plain
+  // decode of the counter state, registered. The gap counter starts at the last slice edge
+  // of a load (two cycles after seq_sess_start for the lead-in) and runs up to the next
+  // load's first shift pulse, because the INIT edges and the last shift pulse can fall
+  // before W0.
+  reg [2:0] shift_state_q;
+  reg [2:0] shift_phase_q;
+  reg [GAP_BITS-1:0] shift_gap_q;
+
+  reg [2:0] shift_state_next;
+  reg [2:0] shift_phase_next;
+  reg [GAP_BITS-1:0] shift_gap_next;
+
+  wire shift_in_load = (shift_state_q == SHIFT_LOAD);
+  wire shift_in_lead = (shift_state_q == SHIFT_LEAD);
+  wire shift_in_window = (shift_state_q == SHIFT_WINDOW);
+  wire shift_in_tail = (shift_state_q == SHIFT_TAIL);
+  wire shift_after_load = shift_in_window || shift_in_tail;
+
+  // Sample seq_stop at the two points of a pattern
+  wire shift_stop_load = shift_in_window && (shift_gap_q == 8'd0) && seq_stop;
+  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q == shift_slice0_q);
+  wire shift_stop_gap = shift_at_slice0 && seq_stop;
+
+  wire shift_capture_gap = shift_in_window && !shift_stop_load;
+  wire shift_load_gap = shift_in_lead || shift_capture_gap;
+  wire shift_tail_gap = shift_in_tail || shift_stop_load;
+
+  wire shift_slice_phase = shift_in_load && (shift_phase_q == shift_slice_phase_q);
+  wire shift_period_end = shift_phase_q == shift_div_last_q;
+  wire shift_load_end = shift_slice_phase && (shift_slice_index == SLICE_BEFORE_LAST);
+
+  always @* begin
+    shift_state_next = shift_state_q;
+    shift_phase_next = shift_phase_q;
+    shift_gap_next   = shift_gap_q + 8'd1;
+
+    case (shift_state_q)
+      SHIFT_IDLE: begin
+        shift_gap_next = {GAP_BITS{1'b0}};
+        if (seq_sess_start) begin
+          shift_state_next = SHIFT_LEAD;
+        end
+      end
+
+      SHIFT_LEAD, SHIFT_WINDOW: begin
+        if (shift_stop_gap) begin
+          shift_state_next = SHIFT_IDLE;
+        end else if (shift_stop_load) begin
+          shift_state_next = SHIFT_TAIL;
+        end else if (shift_gap_q == shift_gap_last_q) begin
+          shift_state_next = SHIFT_LOAD;
+          shift_phase_next = 3'd0;
+        end
+      end
+
+      SHIFT_LOAD: begin
+        shift_gap_next   = {GAP_BITS{1'b0}};
+        shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
+        if (shift_load_end) begin
+          shift_state_next = SHIFT_WINDOW;
+        end
+      end
+
+      SHIFT_TAIL: begin
+        if (shift_gap_q == shift_tail_end_q) begin
+          shift_state_next = SHIFT_IDLE;
+        end
+      end
+
+      default: begin
+        shift_state_next = SHIFT_IDLE;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_state_q <= SHIFT_IDLE;
+      shift_phase_q <= 3'd0;
+      shift_gap_q   <= {GAP_BITS{1'b0}};
+    end else begin
+      shift_state_q <= shift_state_next;
+      shift_phase_q <= shift_phase_next;
+      shift_gap_q   <= shift_gap_next;
+    end
+  end
+
+  // Decode the events of the next cycle
+  wire shift_slice0_next = shift_at_slice0 && !seq_stop;
+  wire shift_slice_next = shift_slice_phase || shift_slice0_next;
+
+  wire shift_early_next = (shift_in_load && (shift_phase_q == shift_early_phase_q)) ||
+      (shift_after_load && shift_early_last_en_q && (shift_gap_q == shift_early_last_q)) ||
+      (shift_load_gap && (shift_gap_q == shift_early0_q) && !shift_stop_gap);
+
+  wire shift_capture_next = shift_capture_gap && (shift_gap_q >= shift_cap_first_q) &&
+      (shift_gap_q < shift_cap_end_q);
+
+  wire shift_se_low_next = shift_capture_gap && (shift_gap_q >= shift_se_fall_q) &&
+      (shift_gap_q < shift_se_rise_q);
+
+  wire shift_init_next = shift_topup_q && shift_load_gap && (shift_gap_q >= shift_init_first_q) &&
+      (shift_gap_q <= shift_init_last_q);
+  wire shift_init_first = shift_gap_q == shift_init_first_q;
+
+  wire [3:0] shift_slot_next = (shift_capture_next && shift_capture_valid) ?
+      shift_capture_slot + 4'd1 : 4'd0;
+
+  wire shift_at_w0 = shift_gap_q == shift_w0_strobe_q;
+
+  wire shift_done_next = shift_stop_gap || (shift_in_tail && (shift_gap_q == shift_tail_end_q));
+
+  // Register the strobes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_pulse_early   <= 1'b0;
+      shift_capture_valid <= 1'b0;
+      shift_capture_slot  <= 4'd0;
+      shift_slice         <= 1'b0;
+      shift_slice_first   <= 1'b0;
+      shift_slice_index   <= {SLICE_BITS{1'b0}};
+      shift_lead_w0       <= 1'b0;
+      shift_window_w0     <= 1'b0;
+      shift_tail_w0       <= 1'b0;
+      shift_load_start    <= 1'b0;
+      shift_done          <= 1'b0;
+      shift_topup_clear   <= 1'b0;
+      shift_topup_inject  <= 1'b0;
+      chan_strobe         <= 1'b0;
+    end else begin
+      shift_pulse_early <= shift_early_next;
+      shift_capture_valid <= shift_capture_next;
+      shift_capture_slot <= shift_slot_next;
+      shift_slice <= shift_slice_next;
+      shift_slice_first <= shift_slice0_next;
+      shift_lead_w0 <= shift_in_lead && shift_at_w0;
+      shift_window_w0 <= shift_in_window && shift_at_w0;
+      shift_tail_w0 <= shift_tail_gap && shift_at_w0;
+      shift_load_start <= shift_slice0_next;
+      shift_done <= shift_done_next;
+      shift_topup_clear <= shift_init_next && shift_init_first;
+      shift_topup_inject <= shift_init_next && !shift_init_first;
+      chan_strobe <= shift_topup_q && (shift_init_next || shift_slice_next);
+
+      if (shift_slice0_next) begin
+        shift_slice_index <= {SLICE_BITS{1'b0}};
+      end else if (shift_slice_phase) begin
+        shift_slice_index <= shift_slice_index + 1'b1;
+      end
+    end
+  end
+
+  // Drop scan enable for the capture slots of the domains in the set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_se <= {NUM_DOMAINS{1'b0}};
+    end else begin
+      cut_se <= {NUM_DOMAINS{seq_scan_on}} & ~({NUM_DOMAINS{shift_se_low_next}} & seq_domains);
+    end
+  end
+
+endmodule

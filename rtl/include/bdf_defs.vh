@@ -1,0 +1,74 @@
+// Shared encodings and limits
+
+// Each unit uses only part of the shared constants, so unused ones are not reported
+/* verilator lint_off UNUSEDPARAM */
+
+// Session modes
+localparam [1:0] MODE_BIST = 2'd0;
+localparam [1:0] MODE_TOPUP = 2'd1;
+localparam [1:0] MODE_RERUN = 2'd2;
+
+// Shift division select
+localparam [1:0] DIV_SEL_2 = 2'd0;
+localparam [1:0] DIV_SEL_4 = 2'd1;
+localparam [1:0] DIV_SEL_8 = 2'd2;
+
+// Low-toggle fill settings (hold probability)
+localparam [2:0] FILL_OFF = 3'd0;
+localparam [2:0] FILL_HALF = 3'd1;
+localparam [2:0] FILL_3_4 = 3'd2;
+localparam [2:0] FILL_7_8 = 3'd3;
+localparam [2:0] FILL_15_16 = 3'd4;
+
+// Configuration error codes, checked in this order
+localparam [7:0] CFG_OK = 8'd0;
+localparam [7:0] CFG_ERR_SESSION_COUNT = 8'd1;
+localparam [7:0] CFG_ERR_DIV = 8'd2;
+localparam [7:0] CFG_ERR_SE_PRE = 8'd3;
+localparam [7:0] CFG_ERR_SE_POST = 8'd4;
+localparam [7:0] CFG_ERR_MODE = 8'd5;
+localparam [7:0] CFG_ERR_PATTERNS = 8'd6;
+localparam [7:0] CFG_ERR_DOMAINS = 8'd7;
+localparam [7:0] CFG_ERR_PULSES = 8'd8;
+localparam [7:0] CFG_ERR_SEEDS = 8'd9;
+localparam [7:0] CFG_ERR_GOLDENS = 8'd10;
+localparam [7:0] CFG_ERR_FILL = 8'd11;
+localparam [7:0] CFG_ERR_INIT = 8'd12;
+localparam [7:0] CFG_ERR_XSLICE = 8'd13;
+
+// Sequencer states, visible in STATUS
+localparam [3:0] SEQ_IDLE = 4'd0;
+localparam [3:0] SEQ_CHECK = 4'd1;
+localparam [3:0] SEQ_ENTER = 4'd2;
+localparam [3:0] SEQ_SETUP = 4'd3;
+localparam [3:0] SEQ_RUN = 4'd4;
+localparam [3:0] SEQ_DRAIN = 4'd5;
+localparam [3:0] SEQ_EXIT_STOP = 4'd6;
+localparam [3:0] SEQ_EXIT_REQ = 4'd7;
+localparam [3:0] SEQ_EXIT_RELEASE = 4'd8;
+localparam [3:0] SEQ_EXIT_WAIT = 4'd9;
+
+// Shift controller states
+localparam [2:0] SHIFT_IDLE = 3'd0;
+localparam [2:0] SHIFT_LEAD = 3'd1;
+localparam [2:0] SHIFT_LOAD = 3'd2;
+localparam [2:0] SHIFT_WINDOW = 3'd3;
+localparam [2:0] SHIFT_TAIL = 3'd4;
+
+// Pulse program limits
+localparam integer CAPTURE_SLOTS = 16;
+localparam integer MAX_PULSES = 4;
+
+// Fixed counts
+localparam integer HANDSHAKE_TIMEOUT_CYCLES = 65536;
+localparam integer TIMEOUT_UNIT_CYCLES = 1024;
+localparam integer TAIL_CYCLES = 4;
+
+// TAP
+localparam integer TAP_IR_WIDTH = 4;
+localparam [3:0] TAP_IR_IDCODE = 4'b0001;
+localparam [3:0] TAP_IR_IJTAG = 4'b1000;
+localparam [3:0] TAP_IR_BYPASS = 4'b1111;
+localparam [31:0] TAP_IDCODE_VALUE = 32'h1BDF_0001;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,105 @@
+// Checker bindings for simulation
+
+bind bdf_lbist_top bdf_top_checker #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_top_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cut_test_mode(cut_test_mode),
+    .cut_se(cut_se),
+    .rst_req(rst_req),
+    .rst_ack(rst_ack)
+);
+
+bind bdf_lbist_top bdf_apb_checker #(
+    .CPU_IN_CUT(CPU_IN_CUT)
+) u_apb_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .PSEL(PSEL),
+    .PENABLE(PENABLE),
+    .PWRITE(PWRITE),
+    .PADDR(PADDR),
+    .PWDATA(PWDATA),
+    .PSTRB(PSTRB),
+    .PREADY(PREADY),
+    .PRDATA(PRDATA),
+    .PSLVERR(PSLVERR),
+    .seq_test_mode(seq_test_mode)
+);
+
+bind bdf_seq bdf_seq_checker u_seq_checker (.*);
+
+bind bdf_lbist_top bdf_occ_checker #(
+    .NUM_DOMAINS  (NUM_DOMAINS),
+    .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+) u_occ_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .seq_gates_open(seq_gates_open),
+    .seq_div_sel(seq_div_sel),
+    .seq_se_pre(seq_se_pre),
+    .seq_nslot(seq_nslot),
+    .seq_domains(seq_domains),
+    .seq_pulse_count(seq_pulse_count),
+    .seq_pulse_start(seq_pulse_start),
+    .shift_load_start(shift_load_start),
+    .shift_window_w0(shift_window_w0),
+    .occ_enable(u_occ.occ_enable_q)
+);
+
+bind bdf_lbist_top bdf_shift_checker #(
+    .NUM_DOMAINS  (NUM_DOMAINS),
+    .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+) u_shift_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .seq_sess_start(seq_sess_start),
+    .seq_scan_on(seq_scan_on),
+    .seq_div_sel(seq_div_sel),
+    .seq_se_pre(seq_se_pre),
+    .seq_se_post(seq_se_post),
+    .seq_nslot(seq_nslot),
+    .seq_window(seq_window),
+    .seq_domains(seq_domains),
+    .seq_mode(seq_mode),
+    .seq_init(seq_init),
+    .cut_se(cut_se),
+    .chan_strobe(chan_strobe),
+    .shift_pulse_early(shift_pulse_early),
+    .shift_capture_valid(shift_capture_valid),
+    .shift_slice(shift_slice),
+    .shift_lead_w0(shift_lead_w0),
+    .shift_window_w0(shift_window_w0),
+    .shift_tail_w0(shift_tail_w0),
+    .shift_load_start(shift_load_start),
+    .shift_done(shift_done),
+    .shift_topup_clear(shift_topup_clear),
+    .shift_topup_inject(shift_topup_inject)
+);
+
+bind bdf_lbist_top bdf_misr_checker #(
+    .MISR_WIDTH(MISR_WIDTH)
+) u_misr_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .seq_sess_start(seq_sess_start),
+    .seq_interval_end(seq_interval_end),
+    .shift_window_w0(shift_window_w0),
+    .shift_tail_w0(shift_tail_w0),
+    .diag_misr_clear(diag_misr_clear),
+    .cmp_misr_in(cmp_misr_in),
+    .cmp_misr_valid(cmp_misr_valid),
+    .misr_state(misr_state)
+);
+
+bind bdf_lbist_top bdf_scan_in_checker #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_scan_in_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .ps_bits(ps_bits),
+    .shift_slice(shift_slice),
+    .shift_slice_first(shift_slice_first),
+    .cut_si(cut_si)
+);

@@ -1,0 +1,114 @@
+// Sequencer checker
+
+module bdf_seq_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       rst_ack_sync,
+    input wire [3:0] seq_state,
+    input wire       seq_busy,
+    input wire       seq_test_mode,
+    input wire       seq_scan_on,
+    input wire       seq_gates_open,
+    input wire       seq_rst_req,
+    input wire       seq_sess_start,
+    input wire       seq_tp_load,
+    input wire       seq_evt_done,
+    input wire       seq_evt_aborted,
+    input wire       seq_evt_timeout,
+    input wire       seq_evt_cfg_error,
+    input wire       seq_evt_hs_timeout
+);
+
+  `include "bdf_defs.vh"
+
+  // Entry order
+  seq_test_mode_after_gates :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      seq_test_mode
+  ) |-> !seq_gates_open && !$past(
+      seq_gates_open
+  ));
+
+  seq_scan_needs_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_scan_on |-> seq_test_mode);
+
+  seq_tp_load_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_tp_load |-> !seq_gates_open);
+
+  // No session start while the gates are open
+  seq_start_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sess_start |-> !seq_gates_open && seq_scan_on && seq_test_mode);
+
+  // Exit order
+  seq_rst_req_after_scan_off :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      seq_rst_req
+  ) |-> !seq_scan_on && !$past(
+      seq_scan_on
+  ));
+
+  seq_rst_req_without_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rst_req |-> !seq_scan_on);
+
+  seq_test_mode_falls_on_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_test_mode
+  ) |-> $past(
+      rst_ack_sync
+  ) && $past(
+      seq_rst_req
+  ) && !$past(
+      seq_scan_on
+  ));
+
+  seq_gates_open_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_test_mode
+  ) |-> seq_gates_open && $past(
+      seq_gates_open
+  ));
+
+  seq_rst_req_falls_after_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_rst_req
+  ) |-> !seq_test_mode && !$past(
+      seq_test_mode
+  ));
+
+  // Busy covers the whole run
+  seq_busy_in_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_state != SEQ_IDLE) |-> seq_busy);
+
+  seq_idle_is_mission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_busy |-> seq_gates_open && !seq_test_mode && !seq_scan_on && !seq_rst_req);
+
+  seq_busy_ends_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_busy
+  ) |-> seq_evt_done || seq_evt_cfg_error);
+
+  seq_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state <= SEQ_EXIT_WAIT);
+
+  // Events
+  seq_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_done |=> !seq_evt_done);
+
+  seq_done_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_evt_done || seq_evt_cfg_error) |-> !seq_busy && !(seq_evt_done && seq_evt_cfg_error));
+
+  seq_cause_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_evt_aborted || seq_evt_timeout) |-> seq_evt_done && !(seq_evt_aborted && seq_evt_timeout));
+
+  seq_hs_timeout_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_evt_hs_timeout |-> seq_busy && (seq_rst_req || !seq_test_mode));
+
+  seq_hs_timeout_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_evt_hs_timeout |=> !seq_evt_hs_timeout);
+
+endmodule

@@ -1,0 +1,226 @@
+// Timing engine checker
+
+module bdf_shift_checker #(
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer MAX_CHAIN_LEN = 256
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   seq_sess_start,
+    input wire                   seq_scan_on,
+    input wire [            1:0] seq_div_sel,
+    input wire [            3:0] seq_se_pre,
+    input wire [            3:0] seq_se_post,
+    input wire [            4:0] seq_nslot,
+    input wire [            6:0] seq_window,
+    input wire [NUM_DOMAINS-1:0] seq_domains,
+    input wire [            1:0] seq_mode,
+    input wire [            6:0] seq_init,
+    input wire [NUM_DOMAINS-1:0] cut_se,
+    input wire                   chan_strobe,
+    input wire                   shift_pulse_early,
+    input wire                   shift_capture_valid,
+    input wire                   shift_slice,
+    input wire                   shift_lead_w0,
+    input wire                   shift_window_w0,
+    input wire                   shift_tail_w0,
+    input wire                   shift_load_start,
+    input wire                   shift_done,
+    input wire                   shift_topup_clear,
+    input wire                   shift_topup_inject
+);
+
+  `include "bdf_defs.vh"
+
+  localparam integer AGE_MAX = 255;
+
+  // Session constants
+  logic [3:0] div;
+  logic [3:0] half;
+  logic [5:0] capture_span;
+  logic [5:0] settle;
+  logic [6:0] window_min;
+  logic [6:0] window_expected;
+  logic [15:0] period;
+  logic topup;
+
+  always_comb begin
+    case (seq_div_sel)
+      DIV_SEL_2: div = 4'd2;
+      DIV_SEL_4: div = 4'd4;
+      default:   div = 4'd8;
+    endcase
+    half = div >> 1;
+    capture_span = 6'(seq_se_pre) + 6'(seq_nslot);
+    settle = (seq_se_post > half) ? 6'(seq_se_post) : 6'(half);
+    window_min = 7'(capture_span) + 7'(settle);
+    topup = (seq_mode == MODE_TOPUP);
+    window_expected = (topup && seq_init > window_min) ? seq_init : window_min;
+    period = 16'(MAX_CHAIN_LEN) * 16'(div) + 16'(seq_window);
+  end
+
+  // Track the session, the window start and the pattern period
+  logic busy_q;
+  logic [7:0] window_age_q;
+  logic [5:0] capture_span_q;
+  logic [3:0] se_post_q;
+  logic [NUM_DOMAINS-1:0] domains_q;
+  logic [7:0] since_w0_q;
+  logic since_w0_valid_q;
+  logic [15:0] since_load_q;
+  logic since_load_valid_q;
+  logic [2:0] slice_history_q;
+  logic [8:0] early_history_q;
+  logic [1:0] init_history_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      window_age_q <= 8'(AGE_MAX);
+      capture_span_q <= 6'd0;
+      se_post_q <= 4'd0;
+      domains_q <= '0;
+      since_w0_q <= 8'd0;
+      since_w0_valid_q <= 1'b0;
+      since_load_q <= 16'd0;
+      since_load_valid_q <= 1'b0;
+      slice_history_q <= '0;
+      early_history_q <= '0;
+      init_history_q <= '0;
+    end else begin
+      if (seq_sess_start) begin
+        busy_q <= 1'b1;
+      end else if (shift_done) begin
+        busy_q <= 1'b0;
+      end
+
+      if (seq_sess_start) begin
+        window_age_q <= 8'(AGE_MAX);
+      end else if (shift_window_w0) begin
+        window_age_q <= 8'd0;
+        capture_span_q <= capture_span;
+        se_post_q <= seq_se_post;
+        domains_q <= seq_domains;
+      end else if (window_age_q != 8'(AGE_MAX)) begin
+        window_age_q <= window_age_q + 8'd1;
+      end
+
+      if (shift_lead_w0 || shift_window_w0) begin
+        since_w0_q <= 8'd1;
+        since_w0_valid_q <= 1'b1;
+      end else if (shift_load_start || shift_done) begin
+        since_w0_valid_q <= 1'b0;
+      end else begin
+        since_w0_q <= since_w0_q + 8'd1;
+      end
+
+      if (shift_load_start) begin
+        since_load_q <= 16'd1;
+        since_load_valid_q <= 1'b1;
+      end else if (seq_sess_start || shift_done) begin
+        since_load_valid_q <= 1'b0;
+      end else begin
+        since_load_q <= since_load_q + 16'd1;
+      end
+
+      slice_history_q <= {slice_history_q[1:0], shift_slice};
+      early_history_q <= {early_history_q[7:0], shift_pulse_early};
+      init_history_q  <= {init_history_q[0], shift_topup_clear || shift_topup_inject};
+    end
+  end
+
+  logic capture_low;
+  logic slice_before_early;
+  logic early_before_w0;
+
+  assign capture_low = window_age_q < 8'(capture_span_q);
+  assign slice_before_early = (half == 4'd1) ? shift_slice :
+      (half == 4'd2) ? slice_history_q[0] : slice_history_q[2];
+  assign early_before_w0 = early_history_q[div];
+
+  // Sequencer contract
+  sess_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sess_start |-> !busy_q);
+
+  window_matches_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sess_start |-> seq_window == window_expected && seq_nslot != 5'd0 &&
+      (!topup || seq_init != 7'd0));
+
+  // Scan enable falls only at W0
+  se_falls_at_w0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      seq_scan_on
+  ) && ($past(
+      cut_se
+  ) & ~cut_se) != '0 |-> $past(
+      shift_window_w0
+  ));
+
+  // Scan enable stays low for SE_PRE + NSLOT cycles in the set
+  se_low_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      seq_scan_on
+  ) && capture_low |-> (cut_se & domains_q) == '0);
+
+  // Scan enable is high in every other cycle of a running scan
+  se_high_otherwise :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      seq_scan_on
+  ) |-> (cut_se | (domains_q & {NUM_DOMAINS{capture_low}})) == '1);
+
+  se_low_without_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(seq_scan_on) |-> cut_se == '0);
+
+  // Scan enable settles SE_POST cycles before the next shift pulse
+  se_post_settling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_pulse_early && window_age_q != 8'(AGE_MAX) |->
+      10'(window_age_q) + 10'd2 >= 10'(capture_span_q) + 10'(se_post_q));
+
+  // Slice edges stay off every pulse edge
+  slice_off_shift_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_slice |-> !$past(shift_pulse_early));
+
+  slice_off_capture_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_slice |-> !$past(shift_capture_valid));
+
+  // Each slice edge is half a period before its shift pulse
+  slice_half_period_before_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_pulse_early == slice_before_early);
+
+  // W0 follows the last shift pulse by one period
+  w0_after_last_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_window_w0 || shift_tail_w0 |-> early_before_w0);
+
+  // Slice 0 follows W0 by the window length
+  slice0_after_w0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_start |-> since_w0_valid_q && since_w0_q == 8'(seq_window) - 8'(half));
+
+  // Pattern period is L * DIV + WN
+  pattern_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_start && since_load_valid_q |-> since_load_q == period);
+
+  // Channel words only in top-up sessions
+  chan_strobe_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_strobe |-> shift_slice || shift_topup_clear || shift_topup_inject);
+
+  topup_events_only_in_topup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_topup_clear || shift_topup_inject || chan_strobe |-> topup);
+
+  // The last INIT edge is two cycles before slice 0
+  init_before_slice0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_start && topup |-> init_history_q[1] && !init_history_q[0]);
+
+  // Strobes only inside a session
+  strobes_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_slice || shift_lead_w0 || shift_window_w0 || shift_tail_w0 || shift_done |-> busy_q);
+
+endmodule

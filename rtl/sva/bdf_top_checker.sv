@@ -1,0 +1,34 @@
+// Port-level invariants
+
+module bdf_top_checker #(
+    parameter integer NUM_DOMAINS = 2
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   cut_test_mode,
+    input wire [NUM_DOMAINS-1:0] cut_se,
+    input wire                   rst_req,
+    input wire                   rst_ack
+);
+
+  // Mission mode only through reset, with scan enable low
+  a_mission_through_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(cut_test_mode) |-> rst_ack && (cut_se == {NUM_DOMAINS{1'b0}}));
+
+  // Scan enable stays low outside test mode
+  a_no_scan_in_mission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_test_mode |-> (cut_se == {NUM_DOMAINS{1'b0}}));
+
+  // Reset request only from test state with scan off
+  a_request_from_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(rst_req) |-> cut_test_mode && (cut_se == {NUM_DOMAINS{1'b0}}));
+
+  // Request released only after the CUT left test mode
+  a_release_after_mission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(rst_req) |-> !cut_test_mode);
+
+endmodule
