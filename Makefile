@@ -29,7 +29,7 @@ VERILOG_FILES = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -n
 export TMPDIR := /tmp
 export BDF_BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: ci lint elab test format format-check
+.PHONY: ci lint elab test synth format format-check
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # Run in order, also under make -j
@@ -59,6 +59,30 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	@echo "test: pytest over dv, build folder $(BDF_BUILD_DIR)"
 	$(PYTHON) -m pytest dv
+
+# OpenROAD flow synthesis and timing of one build, outside ci
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_BUILD ?= large
+SYNTH_DIR = $(abspath $(BUILD_DIR))/syn/$(SYNTH_BUILD)
+SYNTH_MACROS = $(if $(filter large,$(SYNTH_BUILD)),1,0)
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) BDF_BUILD=$(SYNTH_BUILD)
+
+synth:
+	@echo "synth: $(SYNTH_BUILD) build, flow synthesis in $(SYNTH_DIR)"
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+	@echo "synth: $(SYNTH_BUILD) build, timing at the slow and fast corners"
+	@rm -f $(SYNTH_DIR)/timing/summary.txt
+	TIMING_DIR=$(SYNTH_DIR)/timing $(SYNTH_FLOW) run \
+		RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	$(PYTHON) syn/synth_report.py $(SYNTH_DIR)/timing/summary.txt $(SYNTH_BUILD) $(SYNTH_MACROS)
+
+.PHONY: mutants
+
+mutants:
+	@echo "mutants: ci rows of dv/mutants/mutants.csv, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) dv/mutants/run.py
 
 format:
 	$(VERIBLE_FORMAT) --inplace --failsafe_success=false $(VERILOG_FILES)

@@ -441,8 +441,10 @@ Command keys written to ``CTRL``: START is 0x53545254 and ABORT is 0x41425254. S
 starts a run of sessions 0 to ``SESSIONS`` - 1. The sequencer states shown in
 ``STATUS`` are 0 idle, 1 check, 2 enter, 3 setup, 4 run, 5 drain, 6 stop, 7 request,
 8 release, 9 wait. Abort sources are 0 none, 1 ABORT key, 2 TAP reset, 3 timeout.
-``ERROR_INFO`` is cleared when a START is accepted. ``irq`` is registered and follows
-``STICKY & IRQ_EN`` one cycle later.
+``ERROR_INFO`` is cleared when a START is accepted. A sticky bit is set at the edge after
+the event that sets it (for example the idle edge of the exit handshake, or the compare
+edge of an interval). ``irq`` is registered and follows ``STICKY & IRQ_EN`` one cycle
+later, so it rises two edges after the event.
 
 Session list
 ------------
@@ -921,15 +923,200 @@ Collisions
 Test access
 ===========
 
-The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Instructions are
-IDCODE (0001, the reset instruction, value 0x1BDF0001), BYPASS (1111, and every code
-not listed) and IJTAG (1000), which selects the 1687 network. The network is a chain of
-segment insertion bits, one per register window (global, sessions, results, seeds, static
-mask, test points, goldens), each opening a 52-bit access segment: [0] request, [1]
-write, [15:2] word offset in the window, [47:16] data, [49:48] status (0 idle, 1 busy,
-2 done, 3 error) and [51:50] reserved. The bridge performs pending requests in segment
-order, one at a time. The TAP, the network and the bridge are not built in this release:
-``tdo_en`` is held low.
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Its IJTAG
+instruction places an IEEE 1687 network of seven segment insertion bits (SIBs) between
+``tdi`` and ``tdo``, one SIB per register window. An open SIB inserts an access segment
+through which you read or write one word of its window. A bridge performs these accesses
+on the register file, under the same rules as APB.
+
+Every register of the TAP side loads at a rising edge of ``tck``. Capture and shift
+follow IEEE 1149.1. The instruction register, the SIBs and the segments load their
+updates at the rising edge that leaves Update-IR or Update-DR. ``tdo`` and ``tdo_en``
+change on the falling edge of ``tck``. ``tdo_en`` is high in Shift-IR and Shift-DR only,
+and ``tdo`` is low whenever ``tdo_en`` is low. Every register shifts least significant
+bit first.
+
+Instructions
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+     - Length
+     - Capture-DR loads
+   * - 0001
+     - IDCODE
+     - identification
+     - 32
+     - 0x1BDF0001
+   * - 1000
+     - IJTAG
+     - 1687 network
+     - 7 + 52 per open SIB
+     - see Network
+   * - 1111 and every code not listed
+     - BYPASS
+     - bypass
+     - 1
+     - 0
+
+Capture-IR loads 0101 (bit 0 is 1, bit 1 is 0). IDCODE is the reset instruction, so the
+instruction register holds it whenever the TAP is in Test-Logic-Reset.
+
+Network
+-------
+
+SIB 0 is nearest to ``tdo`` and SIB 6 nearest to ``tdi``. An open SIB inserts its
+segment on the ``tdi`` side of its own bit, so the SIB bit leaves ``tdo`` before its
+segment. Read as one number shifted LSB first, the data register holds the sections of
+SIB 0 to SIB 6 from the least significant end. A closed SIB's section is its bit alone,
+and an open SIB's section is its bit followed by the 52 segment bits above it. With every
+SIB closed, bit ``i`` of the 7-bit register is SIB ``i``. With only SIB 0 open, the
+register has 59 bits: [0] SIB 0, [52:1] segment 0 and [58:53] SIBs 1 to 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SIB
+     - Window
+     - Base address
+   * - 0
+     - global registers
+     - 0x0000
+   * - 1
+     - session list
+     - 0x0400
+   * - 2
+     - result records
+     - 0x0800
+   * - 3
+     - seed table
+     - 0x1000
+   * - 4
+     - static chain mask
+     - 0x2000
+   * - 5
+     - test points
+     - 0x3000
+   * - 6
+     - golden table
+     - 0x4000
+
+A SIB bit captures 1 when the SIB is open and 0 when it is closed. Update-DR opens the
+SIB when its bit holds 1 and closes it otherwise. The path length changes only at
+Update-DR, so the scan that opens a SIB still has the old length and the segment appears
+in the next scan. A scan that shifts in zeros only closes every SIB and starts no access.
+
+Segments
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Shifted in
+     - Loaded by Capture-DR
+   * - [0]
+     - request
+     - 1 starts an access
+     - 0
+   * - [1]
+     - write
+     - 1 for a write, 0 for a read
+     - write bit of the last request taken
+   * - [15:2]
+     - word offset
+     - word within the window
+     - word offset of the last request taken
+   * - [47:16]
+     - data
+     - write data
+     - read data of the last access if it was a read that ended done, otherwise 0
+   * - [49:48]
+     - status
+     - ignored
+     - status, see below
+   * - [51:50]
+     - reserved
+     - ignored
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - 0 idle
+     - no request taken since the last TAP reset
+   * - 1 busy
+     - a request is taken and its access has not ended
+   * - 2 done
+     - the access ended without error
+   * - 3 error
+     - the register file refused the access, or a clk-side reset cut it short
+
+The access goes to byte address window base + 4 * word offset, modulo 0x10000. An offset
+can therefore reach past its own window (offset 0x100 of window 0 is session 0's
+``SESS_CTRL``). A bridge write always writes all four bytes.
+
+Update-DR acts on every segment that was in the scan path, that is every segment whose
+SIB was open before this Update-DR. A segment takes a request when its shifted request
+bit is 1 and its status is not busy. It then stores the write bit, the word offset and
+the data, and its status becomes busy. A request shifted into a busy segment is ignored,
+and a segment whose request bit is 0 keeps every field. Status and data keep their
+values until the next request is taken. A segment whose SIB closes in the same Update-DR
+still takes its request and the access still runs.
+
+Bridge
+------
+
+Whenever the bridge is free, it starts the access of the lowest-numbered busy segment.
+Requests taken in one Update-DR are therefore performed in segment order, one at a time.
+The register file treats a bridge access exactly as an APB access with ``PSTRB`` 1111
+and reports an error where APB would give ``PSLVERR``. A write refused by the lock (any
+write while the block is busy other than the ABORT key), a write to a read-only or
+unmapped address, a ``CTRL`` write of a word other than a key and a read of an unmapped
+address all end with status error.
+
+A START key written through the bridge (word offset 8 of window 0, data 0x53545254,
+write bit set) starts a run that is marked as started from the TAP in ``STATUS`` bit 2.
+A TAP reset aborts such a run as described under Abort. The ABORT key can be written
+the same way.
+
+The bridge advances only on rising edges of ``tck``, so you must keep ``tck`` running
+(Run-Test/Idle is the usual state) until the access has ended. With ``clk`` at least four
+times as fast as ``tck`` and ``rst_n`` high, when the bridge is free at the Update-DR,
+the access of the ``k``-th requesting segment in segment order has ended by the
+``10 * k``-th rising edge of ``tck`` after the edge that leaves Update-DR. A Capture-DR at
+that edge or later loads its final status.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``trst_n`` low, or Test-Logic-Reset reached through ``tms``
+     - every SIB closes, every segment returns to status idle with all fields zero,
+       ``tdo_en`` goes low, the instruction becomes IDCODE and the access in flight is
+       dropped; the TAP reset level rises (see Abort)
+   * - ``rst_n`` low
+     - the access in flight stays busy while ``rst_n`` is low, then ends with status
+       error; queued segments are served normally afterwards
+
+A dropped access may still be performed on the register file, but its answer is
+discarded and never reaches a later request. An access that the bridge starts while
+``rst_n`` is low or within three ``clk`` edges of its release ends with error. It ends
+at most 10 rising edges of ``tck`` after the third ``clk`` edge that follows the release.
+A write that ends with error this way may have been performed before the reset, which
+cleared the registers again, except for the golden table. An access requested after
+either reset behaves normally.
 
 Diagnostic re-run
 =================

@@ -39,11 +39,11 @@ module bdf_lbist_top #(
     output wire [NUM_CHANNELS-1:0] chan_out,
     output wire                    chan_strobe,
 
-    output wire [  NUM_CHAINS-1:0] cut_si,
-    input  wire [  NUM_CHAINS-1:0] cut_so,
-    output wire [ NUM_DOMAINS-1:0] cut_se,
-    output wire [ NUM_DOMAINS-1:0] cut_clk,
-    output wire                    cut_test_mode,
+    output wire [                           NUM_CHAINS-1:0] cut_si,
+    input  wire [                           NUM_CHAINS-1:0] cut_so,
+    output wire [                          NUM_DOMAINS-1:0] cut_se,
+    output wire [                          NUM_DOMAINS-1:0] cut_clk,
+    output wire                                             cut_test_mode,
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
 
@@ -94,140 +94,140 @@ module bdf_lbist_top #(
   );
 
   // APB slave to register file
-  wire        apb_req_valid;
-  wire        apb_req_write;
-  wire [15:0] apb_req_addr;
-  wire [31:0] apb_req_wdata;
-  wire [ 3:0] apb_req_strb;
-  wire        apb_rsp_valid;
-  wire [31:0] apb_rsp_rdata;
-  wire        apb_rsp_error;
+  wire                    apb_req_valid;
+  wire                    apb_req_write;
+  wire [            15:0] apb_req_addr;
+  wire [            31:0] apb_req_wdata;
+  wire [             3:0] apb_req_strb;
+  wire                    apb_rsp_valid;
+  wire [            31:0] apb_rsp_rdata;
+  wire                    apb_rsp_error;
 
   // Bridge to register file
-  wire        bridge_req_valid;
-  wire        bridge_req_write;
-  wire [15:0] bridge_req_addr;
-  wire [31:0] bridge_req_wdata;
-  wire        bridge_rsp_valid;
-  wire [31:0] bridge_rsp_rdata;
-  wire        bridge_rsp_error;
-  wire        tap_reset_level;
+  wire                    bridge_req_valid;
+  wire                    bridge_req_write;
+  wire [            15:0] bridge_req_addr;
+  wire [            31:0] bridge_req_wdata;
+  wire                    bridge_rsp_valid;
+  wire [            31:0] bridge_rsp_rdata;
+  wire                    bridge_rsp_error;
+  wire                    tap_reset_level;
 
   // Register file outputs
-  wire [                3:0] rf_run_sessions;
-  wire [                1:0] rf_div_sel;
-  wire [                3:0] rf_se_pre;
-  wire [                3:0] rf_se_post;
-  wire [               23:0] rf_timeout;
-  wire [     NUM_CHAINS-1:0] rf_static_mask;
-  wire [                1:0] rf_sess_mode;
-  wire [                7:0] rf_sess_domains;
-  wire [                2:0] rf_sess_fill;
-  wire                       rf_sess_dyn_mask;
-  wire [                6:0] rf_sess_init;
-  wire [               23:0] rf_sess_patterns;
-  wire [               23:0] rf_sess_reseed;
-  wire [               23:0] rf_sess_checkpoint;
-  wire [                5:0] rf_sess_seed_base;
-  wire [                9:0] rf_sess_golden_base;
-  wire [               15:0] rf_sess_pulse_count;
-  wire [               31:0] rf_sess_pulse_start;
-  wire [     PRPG_WIDTH-1:0] rf_sess_mask_seed;
-  wire [              127:0] rf_sess_xslice;
-  wire [                2:0] rf_sess_diag_session;
-  wire [               15:0] rf_sess_diag_interval;
-  wire [   TP_CTRL_BITS-1:0] rf_tp_ctrl;
-  wire [    TP_OBS_BITS-1:0] rf_tp_obs;
-  wire [     PRPG_WIDTH-1:0] rf_seed;
-  wire [     MISR_WIDTH-1:0] rf_golden_rdata;
-  wire                       rf_golden_valid;
-  wire                       rf_start;
-  wire                       rf_start_tap;
-  wire                       rf_abort;
-  wire                       rf_abort_tap;
-  wire                       rf_irq;
+  wire [             3:0] rf_run_sessions;
+  wire [             1:0] rf_div_sel;
+  wire [             3:0] rf_se_pre;
+  wire [             3:0] rf_se_post;
+  wire [            23:0] rf_timeout;
+  wire [  NUM_CHAINS-1:0] rf_static_mask;
+  wire [             1:0] rf_sess_mode;
+  wire [             7:0] rf_sess_domains;
+  wire [             2:0] rf_sess_fill;
+  wire                    rf_sess_dyn_mask;
+  wire [             6:0] rf_sess_init;
+  wire [            23:0] rf_sess_patterns;
+  wire [            23:0] rf_sess_reseed;
+  wire [            23:0] rf_sess_checkpoint;
+  wire [             5:0] rf_sess_seed_base;
+  wire [             9:0] rf_sess_golden_base;
+  wire [            15:0] rf_sess_pulse_count;
+  wire [            31:0] rf_sess_pulse_start;
+  wire [  PRPG_WIDTH-1:0] rf_sess_mask_seed;
+  wire [           127:0] rf_sess_xslice;
+  wire [             2:0] rf_sess_diag_session;
+  wire [            15:0] rf_sess_diag_interval;
+  wire [TP_CTRL_BITS-1:0] rf_tp_ctrl;
+  wire [ TP_OBS_BITS-1:0] rf_tp_obs;
+  wire [  PRPG_WIDTH-1:0] rf_seed;
+  wire [  MISR_WIDTH-1:0] rf_golden_rdata;
+  wire                    rf_golden_valid;
+  wire                    rf_start;
+  wire                    rf_start_tap;
+  wire                    rf_abort;
+  wire                    rf_abort_tap;
+  wire                    rf_irq;
 
   // Sequencer outputs
-  wire                       seq_busy;
-  wire                       seq_test_mode;
-  wire                       seq_tap_started;
-  wire [                3:0] seq_state;
-  wire [                2:0] seq_session;
-  wire [               23:0] seq_pattern;
-  wire [                2:0] seq_sess_sel;
-  wire [                5:0] seq_seed_index;
-  wire                       seq_evt_done;
-  wire                       seq_evt_aborted;
-  wire                       seq_evt_timeout;
-  wire                       seq_evt_cfg_error;
-  wire [                7:0] seq_cfg_code;
-  wire [                2:0] seq_cfg_session;
-  wire                       seq_evt_hs_timeout;
-  wire [                1:0] seq_abort_source;
-  wire                       seq_res_clear;
-  wire                       seq_res_ran;
-  wire                       seq_res_aborted;
-  wire                       seq_sess_start;
-  wire                       seq_stop;
-  wire                       seq_scan_on;
-  wire                       seq_gates_open;
-  wire                       seq_tp_load;
-  wire                       seq_tp_clear;
-  wire [                1:0] seq_div_sel;
-  wire [                3:0] seq_se_pre;
-  wire [                3:0] seq_se_post;
-  wire [                4:0] seq_nslot;
-  wire [                6:0] seq_window;
-  wire [    NUM_DOMAINS-1:0] seq_domains;
-  wire [                15:0] seq_pulse_count;
-  wire [                31:0] seq_pulse_start;
-  wire [                1:0] seq_mode;
-  wire [                6:0] seq_init;
-  wire [                2:0] seq_fill;
-  wire                       seq_dyn_mask;
-  wire [     PRPG_WIDTH-1:0] seq_mask_seed;
-  wire [              127:0] seq_xslice;
-  wire                       seq_load_first;
-  wire                       seq_interval_end;
-  wire                       seq_reseed_next;
-  wire [               15:0] seq_interval;
-  wire [                9:0] seq_golden_base;
+  wire                    seq_busy;
+  wire                    seq_test_mode;
+  wire                    seq_tap_started;
+  wire [             3:0] seq_state;
+  wire [             2:0] seq_session;
+  wire [            23:0] seq_pattern;
+  wire [             2:0] seq_sess_sel;
+  wire [             5:0] seq_seed_index;
+  wire                    seq_evt_done;
+  wire                    seq_evt_aborted;
+  wire                    seq_evt_timeout;
+  wire                    seq_evt_cfg_error;
+  wire [             7:0] seq_cfg_code;
+  wire [             2:0] seq_cfg_session;
+  wire                    seq_evt_hs_timeout;
+  wire [             1:0] seq_abort_source;
+  wire                    seq_res_clear;
+  wire                    seq_res_ran;
+  wire                    seq_res_aborted;
+  wire                    seq_sess_start;
+  wire                    seq_stop;
+  wire                    seq_scan_on;
+  wire                    seq_gates_open;
+  wire                    seq_tp_load;
+  wire                    seq_tp_clear;
+  wire [             1:0] seq_div_sel;
+  wire [             3:0] seq_se_pre;
+  wire [             3:0] seq_se_post;
+  wire [             4:0] seq_nslot;
+  wire [             6:0] seq_window;
+  wire [ NUM_DOMAINS-1:0] seq_domains;
+  wire [            15:0] seq_pulse_count;
+  wire [            31:0] seq_pulse_start;
+  wire [             1:0] seq_mode;
+  wire [             6:0] seq_init;
+  wire [             2:0] seq_fill;
+  wire                    seq_dyn_mask;
+  wire [  PRPG_WIDTH-1:0] seq_mask_seed;
+  wire [           127:0] seq_xslice;
+  wire                    seq_load_first;
+  wire                    seq_interval_end;
+  wire                    seq_reseed_next;
+  wire [            15:0] seq_interval;
+  wire [             9:0] seq_golden_base;
 
   // Shift controller outputs
-  wire                       shift_pulse_early;
-  wire                       shift_capture_valid;
-  wire [                3:0] shift_capture_slot;
-  wire                       shift_slice;
-  wire                       shift_slice_first;
-  wire [     SLICE_BITS-1:0] shift_slice_index;
-  wire                       shift_lead_w0;
-  wire                       shift_window_w0;
-  wire                       shift_tail_w0;
-  wire                       shift_load_start;
-  wire                       shift_done;
-  wire                       shift_topup_clear;
-  wire                       shift_topup_inject;
+  wire                    shift_pulse_early;
+  wire                    shift_capture_valid;
+  wire [             3:0] shift_capture_slot;
+  wire                    shift_slice;
+  wire                    shift_slice_first;
+  wire [  SLICE_BITS-1:0] shift_slice_index;
+  wire                    shift_lead_w0;
+  wire                    shift_window_w0;
+  wire                    shift_tail_w0;
+  wire                    shift_load_start;
+  wire                    shift_done;
+  wire                    shift_topup_clear;
+  wire                    shift_topup_inject;
 
   // Datapath
-  wire [     PRPG_WIDTH-1:0] prpg_ring;
-  wire [     PRPG_WIDTH-1:0] prpg_toggle;
-  wire [     PRPG_WIDTH-1:0] prpg_mask_seed;
-  wire [     NUM_CHAINS-1:0] ps_bits;
-  wire [     NUM_CHAINS-1:0] xmask_bits;
-  wire [     MISR_WIDTH-1:0] cmp_misr_in;
-  wire                       cmp_misr_valid;
-  wire [     MISR_WIDTH-1:0] misr_state;
+  wire [  PRPG_WIDTH-1:0] prpg_ring;
+  wire [  PRPG_WIDTH-1:0] prpg_toggle;
+  wire [  PRPG_WIDTH-1:0] prpg_mask_seed;
+  wire [  NUM_CHAINS-1:0] ps_bits;
+  wire [  NUM_CHAINS-1:0] xmask_bits;
+  wire [  MISR_WIDTH-1:0] cmp_misr_in;
+  wire                    cmp_misr_valid;
+  wire [  MISR_WIDTH-1:0] misr_state;
 
   // Diagnosis outputs
-  wire                       diag_misr_clear;
-  wire                       diag_golden_req;
-  wire [    GOLDEN_BITS-1:0] diag_golden_index;
-  wire                       diag_res_update;
-  wire                       diag_res_fail_first;
-  wire [               15:0] diag_res_interval;
-  wire [               23:0] diag_res_pattern;
-  wire [     MISR_WIDTH-1:0] diag_res_signature;
-  wire                       diag_evt_fail;
+  wire                    diag_misr_clear;
+  wire                    diag_golden_req;
+  wire [ GOLDEN_BITS-1:0] diag_golden_index;
+  wire                    diag_res_update;
+  wire                    diag_res_fail_first;
+  wire [            15:0] diag_res_interval;
+  wire [            23:0] diag_res_pattern;
+  wire [  MISR_WIDTH-1:0] diag_res_signature;
+  wire                    diag_evt_fail;
 
   // Test access is not built yet: the bridge stays idle and TDO is never driven
   assign bridge_req_valid = 1'b0;

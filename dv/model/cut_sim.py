@@ -98,7 +98,9 @@ class SweepCutModel:
         if value.shape[1] != self.num_cells:
             raise ValueError(f"expected {self.num_cells} cells, got {value.shape[1]}")
         if self.num_tp_ctrl > 0:
-            tp_bits = (int(tp_ctrl_en) >> (self.cell_chain % self.num_tp_ctrl)) & 1
+            tp_value = int(tp_ctrl_en)
+            tp_bits = np.array([(tp_value >> int(index)) & 1
+                                for index in self.cell_chain % self.num_tp_ctrl], dtype=np.int64)
         else:
             tp_bits = np.zeros(self.num_cells, dtype=np.int64)
         tp_bits = tp_bits.astype(bool)[np.newaxis, :]

@@ -71,4 +71,47 @@ localparam [3:0] TAP_IR_IJTAG = 4'b1000;
 localparam [3:0] TAP_IR_BYPASS = 4'b1111;
 localparam [31:0] TAP_IDCODE_VALUE = 32'h1BDF_0001;
 
+// TAP controller states, the encoding of the 1149.1 example design
+localparam [3:0] TAP_EXIT2_DR = 4'h0;
+localparam [3:0] TAP_EXIT1_DR = 4'h1;
+localparam [3:0] TAP_SHIFT_DR = 4'h2;
+localparam [3:0] TAP_PAUSE_DR = 4'h3;
+localparam [3:0] TAP_SELECT_IR_SCAN = 4'h4;
+localparam [3:0] TAP_UPDATE_DR = 4'h5;
+localparam [3:0] TAP_CAPTURE_DR = 4'h6;
+localparam [3:0] TAP_SELECT_DR_SCAN = 4'h7;
+localparam [3:0] TAP_EXIT2_IR = 4'h8;
+localparam [3:0] TAP_EXIT1_IR = 4'h9;
+localparam [3:0] TAP_SHIFT_IR = 4'hA;
+localparam [3:0] TAP_PAUSE_IR = 4'hB;
+localparam [3:0] TAP_RUN_TEST_IDLE = 4'hC;
+localparam [3:0] TAP_UPDATE_IR = 4'hD;
+localparam [3:0] TAP_CAPTURE_IR = 4'hE;
+localparam [3:0] TAP_TEST_LOGIC_RESET = 4'hF;
+
+// TAP instruction capture and data register lengths
+localparam [3:0] TAP_IR_CAPTURE = 4'b0101;
+localparam integer TAP_IDCODE_WIDTH = 32;
+
+// IJTAG network
+localparam integer TAP_SIB_COUNT = 7;
+localparam integer TAP_SIB_INDEX_WIDTH = 3;
+localparam integer TAP_SEGMENT_WIDTH = 52;
+
+// IJTAG segment fields
+localparam integer TAP_SEG_REQUEST_BIT = 0;
+localparam integer TAP_SEG_WRITE_BIT = 1;
+localparam integer TAP_SEG_OFFSET_LSB = 2;
+localparam integer TAP_SEG_OFFSET_WIDTH = 14;
+localparam integer TAP_SEG_DATA_LSB = 16;
+localparam integer TAP_SEG_DATA_WIDTH = 32;
+localparam integer TAP_SEG_STATUS_LSB = 48;
+localparam integer TAP_SEG_STATUS_WIDTH = 2;
+
+// IJTAG segment status
+localparam [1:0] TAP_STATUS_IDLE = 2'd0;
+localparam [1:0] TAP_STATUS_BUSY = 2'd1;
+localparam [1:0] TAP_STATUS_DONE = 2'd2;
+localparam [1:0] TAP_STATUS_ERROR = 2'd3;
+
 /* verilator lint_on UNUSEDPARAM */

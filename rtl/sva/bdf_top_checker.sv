@@ -13,8 +13,9 @@ module bdf_top_checker #(
 
   // Mission mode only through reset, with scan enable low
   a_mission_through_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(cut_test_mode) |-> rst_ack && (cut_se == {NUM_DOMAINS{1'b0}}));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      cut_test_mode
+  ) |-> rst_ack && (cut_se == {NUM_DOMAINS{1'b0}}));
 
   // Scan enable stays low outside test mode
   a_no_scan_in_mission :
@@ -23,12 +24,12 @@ module bdf_top_checker #(
 
   // Reset request only from test state with scan off
   a_request_from_test :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(rst_req) |-> cut_test_mode && (cut_se == {NUM_DOMAINS{1'b0}}));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_req
+  ) |-> cut_test_mode && (cut_se == {NUM_DOMAINS{1'b0}}));
 
   // Request released only after the CUT left test mode
   a_release_after_mission :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(rst_req) |-> !cut_test_mode);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(rst_req) |-> !cut_test_mode);
 
 endmodule

@@ -1,0 +1,134 @@
+============
+Verification
+============
+
+Every expected value comes from the transaction-level model in ``dv/model``, which is
+written from the interface specification alone, or from an independent implementation
+(galois for the polynomials, kyupy for the reference CUT). The design is never its own
+reference. All tests run from pytest with ``make test`` on fixed seeds, in Verilator with
+assertions on and every bound checker of ``rtl/bdf_lbist_sva.f`` attached.
+
+Model and fixtures
+==================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it provides
+   * - ``dv/model``
+     - register map, ring generator, phase shifter, fill, compactor, MISR, pattern timeline, configuration check and a whole-run model of BIST sessions
+   * - ``dv/cut/bdf_sweep_cut.v``
+     - parameterized CUT for the sweep, with a capture function that ``dv/model/cut_sim.py`` implements independently
+   * - ``dv/cut/bdf_ref_cut.v``
+     - reference CUT of about 5,000 mux-D cells in three domains, with X sources and test points
+   * - ``dv/model/cut_sim.py``
+     - kyupy capture and fault simulation of the reference CUT's Yosys netlist
+
+Test suites
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Scope
+   * - ``dv/tables``
+     - polynomial primitivity, companion-matrix step, phase shifter separations
+   * - ``dv/regmap``
+     - C register header against the register map include
+   * - ``dv/model``
+     - the model against galois, a cell-by-cell reference and hand-worked cases
+   * - ``dv/cut``
+     - fixtures against their Python references, kyupy against four-state Icarus
+   * - ``dv/units/tech``
+     - clock gate, synchronizers and RAM wrapper
+   * - ``dv/units/seq``
+     - sequencer: every configuration error, abort at every phase, timeout, TAP-reset rule, handshake timeout, reset mid-session
+   * - ``dv/units/occ``
+     - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
+   * - ``dv/top``
+     - top level with the sweep CUT, listed below
+   * - ``dv/targets``
+     - fault coverage and toggle rate on the reference CUT
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``RegisterAccessTest``
+     - reset values, RW bits, PSLVERR cases, PSTRB, keys, sticky W1C, irq
+   * - ``RegisterLockTest``
+     - random APB traffic to every address during a failing session, only the exact ABORT key aborts
+   * - ``BistRunTest``
+     - four sessions signed against the model's goldens, then planted golden mismatches with the first failing interval, pattern and signature
+   * - ``FillStreamTest``
+     - ``cut_si`` slice by slice with fill off and at every hold setting
+   * - ``TimingTest``
+     - pattern period, capture pulse edges, ``cut_se`` edges at DIV 2, 4 and 8, one domain left out, one to four pulses
+   * - ``ReseedCheckpointTest``
+     - reseed and interval end in one window, ``K`` not dividing ``N``, ``R`` = 1
+   * - ``StaticMaskTest``
+     - all chains masked, alternate chains masked
+   * - ``AbortTest``, ``TimeoutTest``
+     - ABORT during shift, during capture, between sessions and in the exit handshake, and the run timeout
+   * - ``ConfigErrorTest``
+     - every reachable configuration error code with its session and check time
+   * - ``HandshakeTest``
+     - ``rst_ack`` late and never
+   * - ``MidSessionResetTest``
+     - ``rst_n`` during a load, then an APB access in the first cycle after release
+   * - ``CpuInCutTest``
+     - with ``CPU_IN_CUT`` set, APB answers fixed values in test mode and irq stays low
+   * - ``BuildSmokeTest``
+     - one checked run on the large build and on the sweep points (one chain of two cells, unequal chains with an X cell, 512 chains, 4,096-cell chains, 8 domains, 16-bit and 64-bit registers)
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Checked by
+   * - no X enters the MISR
+     - ``bdf_misr_checker`` (four-state simulators), and in Verilator random values on every X source, so an unmasked X cell changes the signature that the model predicts
+   * - each enabled domain gets exactly its programmed pulses, none clipped
+     - ``bdf_occ_checker``, ``bdf_shift_checker`` and the pulse monitor of ``dv/top``
+   * - mission mode only through reset, with scan enable low
+     - ``bdf_top_checker``, ``bdf_seq_checker`` and the exit checks of ``dv/top``
+
+Corner cases
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - reseed in the same window as a checkpoint
+     - ``ReseedCheckpointTest``
+   * - abort during capture
+     - ``AbortTest`` and ``dv/units/seq``
+   * - TAP reset in mid-session
+     - ``dv/units/seq`` for the rule; the port-level test waits for the TAP
+   * - a single chain of two cells
+     - ``BuildSmokeTest`` on the two-cell build
+   * - all chains masked
+     - ``StaticMaskTest``
+   * - one domain disabled inside a multi-domain capture
+     - ``TimingTest``
+
+Not verified yet
+================
+
+The TAP, the 1687 network and the bridge, the decompressor and top-up sessions, dynamic
+X masking with the X slice list, and the diagnostic re-run are not built, so their tests
+are not written. Their cases from the design review (the TAP-state decoding glitch, the
+X slice list in top-up sessions, INIT inside the window, the encoding run) are part of
+this plan and will be added with those units. Coverage, formal proofs and the layout run
+are not part of ``make ci`` yet.

@@ -1,0 +1,1019 @@
+# Top-level tests
+
+import random
+import zlib
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly
+from pyuvm import ConfigDB, uvm_test
+
+from dv.common.runner import build_root
+from dv.model import regs, timeline
+from dv.model.adapters import SweepCutAdapter
+from dv.model.cut_sim import SweepCutModel
+from dv.model.lbist_model import LbistModel
+from dv.model.regs import Globals, Session
+from dv.top.builds import BUILDS
+from dv.top.run_check import RunChecker, RunPlan, SessionPlan, locate
+from dv.top.tb_env import (
+    CLOCK_PERIOD_PS,
+    HALF_PERIOD_PS,
+    HANDSHAKE_LIMIT,
+    BdfEnv,
+    current_cycle,
+    edge_time,
+    read_value,
+    wait_cycles,
+    wait_until,
+)
+
+SIM_TIMEOUT_MS = 60
+POLL_CYCLES = 64
+UNMAPPED_SAMPLES = 48
+
+
+class BdfTest(uvm_test):
+    """Brings the block out of reset and runs the scenario of a subclass."""
+
+    def build_phase(self):
+        self.build = BUILDS[cocotb.plusargs["bdf_build"]]
+        self.params = self.build.params()
+        ConfigDB().set(None, "*", "PARAMS", self.params)
+        self.env = BdfEnv("env", self)
+        p = self.params
+        sweep = SweepCutModel(p["NUM_CHAINS"], p["MAX_CHAIN_LEN"], p["NUM_DOMAINS"],
+                              p["NUM_TP_CTRL"], p["NUM_TP_OBS"], self.build.cut_unequal,
+                              self.build.cut_x_cell)
+        self.cut_model = SweepCutAdapter(sweep)
+        self.model = LbistModel({**p, **self.cut_model.model_params()})
+        self.rng = random.Random(zlib.crc32(type(self).__name__.encode()))
+        self.failures = []
+        self.checker = None
+        self.mapped_cache = None
+
+    def connect_phase(self):
+        self.checker = RunChecker(self.env.cut, self.params)
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.env.bring_up()
+        self.progress(f"{type(self).__name__} on the {self.build.name} build")
+        await self.scenario()
+        self.progress(f"{type(self).__name__} finished with {len(self.failures)} failures")
+        self.drop_objection()
+
+    def check_phase(self):
+        assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[0]}"
+
+    async def scenario(self):
+        raise NotImplementedError
+
+    # Reporting
+
+    def progress(self, message):
+        self.logger.info(message)
+
+    def fail(self, message):
+        if len(self.failures) < 40:
+            self.logger.error(message)
+        self.failures.append(message)
+
+    def expect(self, condition, message):
+        if not condition:
+            self.fail(message)
+        return condition
+
+    # Configuration
+
+    @property
+    def regs(self):
+        return self.env.regs
+
+    @property
+    def mirror(self):
+        return self.env.scoreboard.mirror
+
+    def all_domains(self):
+        return (1 << self.params["NUM_DOMAINS"]) - 1
+
+    def random_seeds(self):
+        width = self.params["PRPG_WIDTH"]
+        return [self.rng.getrandbits(width) | 1 for _ in range(self.params["NUM_SEEDS"])]
+
+    def tp_value(self, kind):
+        return self.rng.getrandbits(max(1, self.params[kind]))
+
+    def session(self, **fields):
+        """A BIST session on every domain with one pulse each, changed by fields."""
+        values = dict(domains=self.all_domains(), patterns=3, tp_ctrl=self.tp_value("NUM_TP_CTRL"),
+                      tp_obs=self.tp_value("NUM_TP_OBS"))
+        values.update(fields)
+        return Session(**values)
+
+    def with_goldens(self, run, sessions):
+        run.goldens = self.model.goldens_for(run, sessions, self.cut_model)
+        return run
+
+    async def program(self, run, sessions):
+        writes = regs.global_writes(run, self.params)
+        for index, session in enumerate(sessions[:self.params["NUM_SESSIONS"]]):
+            writes += regs.session_writes(session, index, self.params)
+        await self.regs.write_all(writes)
+
+    # Run control
+
+    async def start(self):
+        transfer = await self.regs.write(regs.CTRL, regs.START_KEY)
+        self.expect(not transfer.pslverr, "START was refused")
+        self.env.scoreboard.mode = "busy"
+        return transfer.complete_edge
+
+    def run_cycles(self, run, sessions):
+        """Generous bound on the cycles of a run."""
+        total = 200 + 8 * run.sessions
+        for session in sessions[:run.sessions]:
+            load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+            total += (session.patterns + 2) * load_timeline.period + 64
+        return total
+
+    async def wait_idle(self, limit_cycles):
+        """Poll STATUS outside test mode until busy falls."""
+        deadline = current_cycle() + limit_cycles
+        cut = self.env.cut
+        while True:
+            if not cut["cut_test_mode"].value:
+                status = await self.regs.read(regs.STATUS)
+                if not status & regs.STATUS_BUSY:
+                    return current_cycle()
+            if current_cycle() > deadline:
+                raise AssertionError(f"the block is still busy after {limit_cycles} cycles")
+            await wait_cycles(POLL_CYCLES)
+
+    async def wait_test_mode(self, after_edge, limit_cycles=2000):
+        """Edge at which cut_test_mode rose after after_edge."""
+        log = self.env.cut["cut_test_mode"]
+        deadline = current_cycle() + limit_cycles
+        while True:
+            rises = [t for t, _, new in log.changes(edge_time(after_edge)) if new]
+            if rises:
+                return rises[0] // CLOCK_PERIOD_PS
+            if current_cycle() > deadline:
+                raise AssertionError(f"test mode did not rise within {limit_cycles} cycles")
+            await wait_cycles(1)
+
+    async def next_pulse(self, after_edge, limit_cycles=200000):
+        """First cut_clk pulse of any domain after after_edge."""
+        log = self.env.cut["cut_clk"]
+        deadline = current_cycle() + limit_cycles
+        while True:
+            for time_ps, old, new in log.changes(edge_time(after_edge + 1)):
+                if new & ~old:
+                    return time_ps // CLOCK_PERIOD_PS
+            if current_cycle() > deadline:
+                raise AssertionError(f"no cut_clk pulse within {limit_cycles} cycles")
+            await wait_cycles(4)
+
+    def plan(self, run, sessions, result, start_edge, abort=None, **flags):
+        """Timeline plan of the sessions a run starts; abort is (session, last_load, window)."""
+        plans = []
+        for index in range(run.sessions if flags.get("entered", True) else 0):
+            load_timeline = timeline.LoadTimeline.for_session(run, sessions[index], self.params)
+            session_plan = SessionPlan(index, sessions[index], load_timeline)
+            plans.append(session_plan)
+            if abort is not None and abort[0] == index:
+                session_plan.last_load, session_plan.last_window = abort[1], abort[2]
+                break
+        return RunPlan(run, plans, result, start_edge, aborted=abort is not None, **flags)
+
+    async def finish(self, plan, label):
+        """Check a finished run against the model and read every result back."""
+        report = self.checker.check(plan, current_cycle())
+        for message in report.errors:
+            self.fail(f"{label}: {message}")
+        self.mirror.apply_run(plan.result, config_error=not plan.entered)
+        self.env.scoreboard.mode = "idle"
+        await self.read_results()
+        await wait_cycles(2)
+        irq_en = self.mirror.value(regs.IRQ_EN)[0]
+        expected_irq = int(bool(self.mirror.sticky & irq_en))
+        self.expect(self.env.cut["irq"].value == expected_irq,
+                    f"{label}: irq is {self.env.cut['irq'].value}, expected {expected_irq}")
+        self.progress(f"{label}: {len(report.errors)} timeline errors, "
+                      f"{report.slices_checked} load slices and {report.unload_bits_checked} "
+                      f"unload bits compared, sticky {self.mirror.sticky:#x}")
+        return report
+
+    async def read_results(self):
+        for addr in (regs.STATUS, regs.STICKY, regs.ERROR_INFO):
+            await self.regs.read(addr)
+        for session in range(self.params["NUM_SESSIONS"]):
+            for word in range(8):
+                await self.regs.read(regs.result_address(session, 4 * word))
+
+    async def run_and_check(self, run, sessions, label, **flags):
+        """Program, start and check one run that goes to its end."""
+        result = self.model.run(run, sessions, self.cut_model)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        self.progress(f"{label}: started at edge {start_edge}")
+        await self.wait_idle(self.run_cycles(run, sessions))
+        entered = not result.error_code
+        plan = self.plan(run, sessions, result, start_edge, entered=entered, **flags)
+        report = await self.finish(plan, label)
+        return result, report
+
+    def mapped_addresses(self):
+        """Every mapped word address, in address order."""
+        p = self.params
+        candidates = list(range(0, regs.SESSION_BASE, 4))
+        candidates += [regs.SESSION_BASE + regs.SESSION_STRIDE * s + offset
+                       for s in range(p["NUM_SESSIONS"]) for offset in range(0, 0x40, 4)]
+        candidates += [regs.result_address(s, offset)
+                       for s in range(p["NUM_SESSIONS"]) for offset in range(0, 0x20, 4)]
+        candidates += range(regs.SEED_BASE, regs.SEED_BASE + 8 * p["NUM_SEEDS"], 4)
+        candidates += range(regs.STATIC_MASK_BASE,
+                            regs.STATIC_MASK_BASE + 4 * ((p["NUM_CHAINS"] + 31) // 32), 4)
+        candidates += [regs.TP_CTRL_BASE + regs.TP_STRIDE * s + offset
+                       for s in range(p["NUM_SESSIONS"]) for offset in range(0, 0x40, 4)]
+        candidates += range(regs.GOLDEN_BASE, regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"], 4)
+        return [addr for addr in candidates if regs.lookup(addr, p) is not None]
+
+    def unmapped_addresses(self):
+        """Window ends and reserved words, then a fixed random sample."""
+        p = self.params
+        edges = [0x14, 0x18, 0x1C, 0x3C, 0x48, 0x3FC,
+                 regs.SESSION_BASE + 0x38, regs.SESSION_BASE + 0x3C,
+                 regs.SESSION_BASE + regs.SESSION_STRIDE * p["NUM_SESSIONS"],
+                 regs.result_address(p["NUM_SESSIONS"]),
+                 regs.SEED_BASE + 8 * p["NUM_SEEDS"],
+                 regs.STATIC_MASK_BASE + 4 * ((p["NUM_CHAINS"] + 31) // 32),
+                 regs.TP_CTRL_BASE + regs.TP_STRIDE * p["NUM_SESSIONS"],
+                 regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"], 0xFFFC]
+        sample = [self.rng.randrange(0, 0x10000, 4) for _ in range(4 * UNMAPPED_SAMPLES)]
+        result = [addr for addr in edges if addr < 0x10000 and regs.lookup(addr, p) is None]
+        result += [addr for addr in sample if regs.lookup(addr, p) is None][:UNMAPPED_SAMPLES]
+        return result
+
+    async def read_everything(self):
+        for addr in self.mapped_addresses():
+            await self.regs.read(addr)
+
+    async def random_access(self):
+        choice = self.rng.random()
+        mapped = self.mapped_addresses_cached()
+        if choice < 0.15:
+            data, strobe = self.rng.choice([
+                (regs.START_KEY, 0xF), (regs.ABORT_KEY, self.rng.choice([0x7, 0xB, 0xD, 0xE, 0x1])),
+                (regs.ABORT_KEY ^ (1 << self.rng.randrange(32)), 0xF),
+                (self.rng.getrandbits(32), 0xF)])
+            await self.regs.write(regs.CTRL, data, strb=strobe)
+        elif choice < 0.25:
+            await self.regs.write(regs.STICKY, 0xFFFFFFFF, strb=self.rng.randrange(16))
+        elif choice < 0.6:
+            addr = self.rng.choice(mapped)
+            await self.regs.write(addr, self.rng.getrandbits(32), strb=self.rng.randrange(16))
+        elif choice < 0.7:
+            await self.regs.write(self.rng.randrange(0, 0x10000, 4), self.rng.getrandbits(32),
+                                  strb=self.rng.randrange(16))
+        elif choice < 0.95:
+            await self.regs.read(self.rng.choice(mapped))
+        else:
+            await self.regs.read(self.rng.randrange(0, 0x10000, 4))
+
+    def mapped_addresses_cached(self):
+        if self.mapped_cache is None:
+            self.mapped_cache = self.mapped_addresses()
+        return self.mapped_cache
+
+
+# Register access
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class RegisterAccessTest(BdfTest):
+    """Reset values, RW bits, errors, strobes, keys, sticky bits and irq."""
+
+    async def scenario(self):
+        p = self.params
+        mapped = self.mapped_addresses()
+        unmapped = self.unmapped_addresses()
+
+        # Read reset values and probe unmapped words
+        await self.read_everything()
+        for addr in unmapped:
+            await self.regs.read(addr)
+        self.progress(f"read {len(mapped)} mapped and {len(unmapped)} unmapped words after reset")
+
+        # Walk the RW bits of every writable word
+        writable = [addr for addr in mapped
+                    if regs.lookup(addr, p).access == regs.RW]
+        for pattern in (0xFFFFFFFF, 0x5A5AA5A5, 0x00000000):
+            for addr in writable:
+                await self.regs.write(addr, pattern)
+                await self.regs.read(addr)
+        for addr in writable:
+            await self.regs.write(addr, self.rng.getrandbits(32))
+        await self.read_everything()
+        self.progress(f"walked {len(writable)} RW words")
+
+        # Merge bytes under every strobe pattern
+        targets = [regs.RUN_CFG, regs.SHIFT_CFG, regs.TIMEOUT,
+                   regs.SESSION_BASE + regs.PULSE_START, regs.GOLDEN_BASE]
+        for addr in targets:
+            for strobe in range(16):
+                await self.regs.write(addr, self.rng.getrandbits(32), strb=strobe)
+                await self.regs.read(addr)
+        self.progress("merged bytes under all 16 strobe patterns")
+
+        # Refuse writes to read-only and unmapped words
+        read_only = [addr for addr in mapped if regs.lookup(addr, p).access == regs.RO]
+        for addr in read_only + unmapped:
+            await self.regs.write(addr, self.rng.getrandbits(32), strb=self.rng.randrange(16))
+        await self.read_everything()
+        self.progress(f"refused writes to {len(read_only)} read-only and {len(unmapped)} "
+                      "unmapped words")
+
+        # Check the command keys while idle
+        await self.regs.read(regs.CTRL)
+        for data, strobe in ((0x12345678, 0xF), (regs.START_KEY ^ 1, 0xF), (regs.START_KEY, 0x7),
+                             (regs.ABORT_KEY, 0xE), (regs.ABORT_KEY, 0xF)):
+            await self.regs.write(regs.CTRL, data, strb=strobe)
+        await self.regs.read(regs.STATUS)
+        await self.regs.read(regs.STICKY)
+        self.progress("CTRL refused every word but a key and took ABORT while idle as a no-op")
+
+        # Raise a configuration error and follow it on irq
+        await self.regs.write(regs.IRQ_EN, 0)
+        await self.regs.write(regs.RUN_CFG, 0)
+        start_edge = await self.start()
+        await self.wait_idle(400)
+        result = self.model.run(Globals(sessions=0), [], self.cut_model)
+        await self.finish(self.plan(Globals(sessions=0), [], result, start_edge, entered=False),
+                          "error run")
+        write = await self.regs.write(regs.IRQ_EN, regs.STICKY_CONFIG_ERROR)
+        await wait_cycles(3)
+        self.check_irq_edge(write, True, "IRQ_EN write")
+
+        # Clear the sticky bit only through its own byte
+        await self.regs.write(regs.STICKY, 0xFFFFFFFF, strb=0xE)
+        await self.regs.read(regs.STICKY)
+        write = await self.regs.write(regs.STICKY, regs.STICKY_CONFIG_ERROR, strb=0x1)
+        await wait_cycles(3)
+        self.check_irq_edge(write, False, "STICKY clear")
+        await self.regs.read(regs.STICKY)
+        self.progress("sticky bit cleared by W1C and irq followed one cycle later")
+
+        # Access in the first cycle after reset
+        for write_first in (False, True):
+            release = await self.pulse_reset(4)
+            if write_first:
+                await self.regs.write(regs.TIMEOUT, 0x00ABCDEF, at_edge=release + 2)
+                await self.regs.read(regs.TIMEOUT)
+            else:
+                await self.regs.read(regs.ID, at_edge=release + 2)
+        await self.read_everything()
+        self.progress("accesses in the first cycle after rst_n completed normally")
+
+    def check_irq_edge(self, write, level, label):
+        """irq changes one cycle after the write takes effect, somewhere in its access phase."""
+        changes = self.env.cut["irq"].changes(edge_time(write.setup_edge))
+        edges = [(t // CLOCK_PERIOD_PS, new) for t, _, new in changes]
+        earliest, latest = write.setup_edge + 2, write.complete_edge + 1
+        self.expect(len(edges) >= 1 and edges[0][1] == int(level)
+                    and earliest <= edges[0][0] <= latest,
+                    f"{label}: irq changes {edges[:3]}, expected {int(level)} between edges "
+                    f"{earliest} and {latest}")
+
+    async def pulse_reset(self, cycles):
+        """Pulse rst_n low between falling edges and return the edge before its release."""
+        dut = cocotb.top
+        await wait_cycles(1)
+        dut.rst_n.value = 0
+        self.mirror.reset()
+        await wait_cycles(cycles)
+        dut.rst_n.value = 1
+        return current_cycle()
+
+
+# Lock during a run
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class RegisterLockTest(BdfTest):
+    """Random traffic to every address during a failing session, then the exact ABORT key."""
+
+    async def scenario(self):
+        run = Globals(sessions=2, seeds=self.random_seeds(),
+                      irq_en=regs.STICKY_FAIL | regs.STICKY_DONE)
+        sessions = [self.session(patterns=8, checkpoint=2),
+                    self.session(patterns=6, checkpoint=3, golden_base=4, seed_base=1)]
+        self.with_goldens(run, sessions)
+        run.goldens[1] ^= 0x4
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge)
+        first = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        second = timeline.LoadTimeline.for_session(run, sessions[1], self.params)
+        end_of_first = anchor + sessions[0].patterns * first.period + (first.length - 1) * first.div
+
+        # Send random traffic until the second session runs
+        count = 0
+        while current_cycle() < end_of_first + 8:
+            await self.random_access()
+            count += 1
+        second_anchor = await self.next_pulse(end_of_first)
+        self.progress(f"{count} random accesses during the failing session")
+
+        # Abort with the exact key in the middle of load 2
+        target = second_anchor + 2 * second.period + second.length * second.div // 2
+        while current_cycle() < target - 40:
+            await self.random_access()
+            count += 1
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY, at_edge=target - 3)
+        region, load, margin = locate(transfer.complete_edge, second_anchor, second,
+                                      sessions[1].patterns)
+        self.expect(region == "shift" and margin >= 3,
+                    f"ABORT landed in {region} of load {load}, {margin} cycles from a boundary")
+        result = self.model.run(run, sessions, self.cut_model, abort=(1, load, "key"))
+        await self.wait_idle(self.run_cycles(run, sessions))
+        plan = self.plan(run, sessions, result, start_edge, abort=(1, load, False))
+        await self.finish(plan, "locked run")
+        await self.read_everything()
+        self.progress(f"{count} random accesses in all, abort after load {load} of session 1")
+
+
+# BIST runs
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class BistRunTest(BdfTest):
+    """Four sessions with goldens from the model, then planted golden mismatches."""
+
+    def sessions(self):
+        return [
+            self.session(patterns=6, checkpoint=2, pulse_count=[2, 1] + [1] * 6,
+                         pulse_start=[0, 1] + [0] * 6),
+            self.session(domains=0b10, patterns=5, reseed=2, checkpoint=3, fill=1, seed_base=1,
+                         golden_base=3),
+            self.session(domains=0b01, patterns=4, reseed=1, fill=4, seed_base=4, golden_base=6,
+                         pulse_count=[3, 1] + [1] * 6),
+            self.session(patterns=3, checkpoint=1, fill=2, golden_base=8,
+                         pulse_count=[1, 4] + [1] * 6, pulse_start=[2, 0] + [0] * 6),
+        ]
+
+    async def scenario(self):
+        sessions = self.sessions()
+        run = Globals(sessions=4, seeds=self.random_seeds(), irq_en=regs.STICKY_DONE,
+                      static_mask=0x00010001)
+        self.with_goldens(run, sessions)
+        result, _ = await self.run_and_check(run, sessions, "passing run", irq_done_only=True)
+        self.expect(not result.sticky & regs.STICKY_FAIL, "the model expects a failure")
+
+        # Plant wrong goldens in intervals 1 and 2 of session 0
+        good = list(run.goldens)
+        run.goldens[1] ^= 1 << 7
+        run.goldens[2] ^= 1 << 3
+        run.irq_en = regs.STICKY_FAIL
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        result, report = await self.run_and_check(run, sessions, "planted mismatch")
+        record = result.records[0]
+
+        # Expect STICKY.fail from the compare at W0 + 2 of the window that closes the interval
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        if report.anchors and report.anchors[0] is not None:
+            closing_load = 2 * sessions[0].checkpoint
+            compare = report.anchors[0] + closing_load * load_timeline.period + \
+                load_timeline.compare()
+            rises = [t // CLOCK_PERIOD_PS for t, _, new in
+                     self.env.cut["irq"].changes(edge_time(report.on_edge)) if new]
+            self.expect(rises[:1] == [compare + 2],
+                        f"irq for the failing interval rose at {rises[:1]}, expected {compare + 2} "
+                        f"(compare at edge {compare}, sticky one edge later)")
+        self.expect(record.fail and record.fail_interval == 1 and record.fail_pattern == 3,
+                    f"model record {record} does not name interval 1 and pattern 3")
+        self.expect(record.fail_signature == good[1],
+                    "the model's failing signature is not the true interval signature")
+        self.progress(f"planted mismatch reported interval {record.fail_interval}, pattern "
+                      f"{record.fail_pattern}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class FillStreamTest(BdfTest):
+    """cut_si slice by slice with fill off and at every hold setting."""
+
+    async def scenario(self):
+        sessions_per_run = self.params["NUM_SESSIONS"]
+        fills = list(range(5))
+        for first in range(0, len(fills), sessions_per_run):
+            chosen = fills[first:first + sessions_per_run]
+            sessions = [self.session(patterns=2, fill=fill, seed_base=index, golden_base=index)
+                        for index, fill in enumerate(chosen)]
+            run = Globals(sessions=len(sessions), seeds=self.random_seeds())
+            self.with_goldens(run, sessions)
+            await self.run_and_check(run, sessions, f"fill {chosen}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class TimingTest(BdfTest):
+    """Pattern period, pulse and scan enable edges at DIV 2, 4 and 8."""
+
+    # Runs as DIV select, SE_PRE and SE_POST, the last one with wider scan enable margins
+    RUNS = ((0, 1, 1), (1, 1, 1), (2, 1, 1), (2, 3, 2))
+
+    def sessions(self):
+        """Session 0 holds the reference pulse program, the others 1 to 4 pulses."""
+        domains = self.params["NUM_DOMAINS"]
+        reference = self.session(patterns=2, pulse_count=[2] * 8,
+                                 pulse_start=[2 * (d % 2) for d in range(8)])
+        sessions = [reference]
+        for count in range(1, 5):
+            pulse_count = [1 + (count + d) % 4 for d in range(8)]
+            pulse_start = [(count + 2 * d) % 5 for d in range(8)]
+            pulse_count[0] = count
+            mask = self.all_domains()
+            if count % 2 == 0 and domains > 1:
+                mask &= ~(1 << (count // 2 - 1))
+            sessions.append(self.session(domains=mask, patterns=2, pulse_count=pulse_count,
+                                         pulse_start=pulse_start))
+        return sessions
+
+    async def scenario(self):
+        domains = self.params["NUM_DOMAINS"]
+        rows = []
+        gaps = {}
+        pending = self.sessions()
+        runs = []
+        for div_sel, se_pre, se_post in self.RUNS:
+            for first in range(0, len(pending), self.params["NUM_SESSIONS"]):
+                runs.append((div_sel, se_pre, se_post, pending[first:first + self.params["NUM_SESSIONS"]]))
+        for div_sel, se_pre, se_post, chosen in runs:
+            sessions = [Session(**{**vars(session), "seed_base": index, "golden_base": index})
+                        for index, session in enumerate(chosen)]
+            run = Globals(sessions=len(sessions), seeds=self.random_seeds(), div_sel=div_sel,
+                          se_pre=se_pre, se_post=se_post)
+            self.with_goldens(run, sessions)
+            label = f"DIV {regs.DIV_VALUES[div_sel]}, SE_PRE {se_pre}, SE_POST {se_post}"
+            _, report = await self.run_and_check(run, sessions, label)
+            for index, periods in report.periods.items():
+                load_timeline = timeline.LoadTimeline.for_session(run, sessions[index], self.params)
+                self.expect(periods == [load_timeline.period],
+                            f"{label}, session {index}: periods {periods}, expected "
+                            f"{load_timeline.period}")
+                if chosen[index] is pending[0] and (se_pre, se_post) == (1, 1):
+                    rows.append((load_timeline, periods))
+            div = regs.DIV_VALUES[div_sel]
+            for d in range(domains):
+                gaps.setdefault(div, {}).setdefault(d, set()).update(report.capture_gaps[d])
+                self.expect(report.capture_gaps[d] in ([], [1]),
+                            f"{label}: capture pulse gaps of domain {d} are "
+                            f"{report.capture_gaps[d]} cycles")
+        self.write_report(rows, gaps)
+
+    def write_report(self, rows, gaps):
+        folder = build_root() / "top"
+        folder.mkdir(parents=True, exist_ok=True)
+        path = folder / "measurements.rst"
+        lines = ["Pattern timing measurements", "===========================", "",
+                 f"Build {self.build.name}, chain length {self.params['MAX_CHAIN_LEN']}, clk period "
+                 f"{CLOCK_PERIOD_PS / 1000:g} ns, SE_PRE and SE_POST 1, every domain with two "
+                 "pulses in slots 0 to 3.", "",
+                 ".. list-table::", "   :header-rows: 1", "",
+                 "   * - DIV", "     - WN (cycles)", "     - Period (cycles)",
+                 "     - Overhead (shift cycles)", "     - Target", "     - Result"]
+        for load_timeline, periods in rows:
+            period = periods[0] if len(periods) == 1 else None
+            shift = None if period is None else \
+                (period - load_timeline.length * load_timeline.div) / load_timeline.div
+            verdict = "pass" if shift is not None and shift <= 4 else "fail"
+            cells = [load_timeline.div, load_timeline.window, period if period else periods,
+                     f"{shift:.2f}" if shift is not None else "-", "at most 4", verdict]
+            lines += [f"   * - {cells[0]}"] + [f"     - {cell}" for cell in cells[1:]]
+            self.expect(verdict == "pass", f"DIV {load_timeline.div}: pattern overhead {shift} "
+                        "shift cycles is over the target of 4")
+        lines += ["", "Intervals between consecutive capture pulses of one window, over every "
+                  "pulse program of the test:", "",
+                  ".. list-table::", "   :header-rows: 1", "", "   * - DIV", "     - Domain",
+                  "     - Launch to capture (ns)", "     - Result"]
+        for div, per_domain in sorted(gaps.items()):
+            for domain, values in sorted(per_domain.items()):
+                values = sorted(values)
+                nanoseconds = ", ".join(f"{v * CLOCK_PERIOD_PS / 1000:g}" for v in values)
+                verdict = "pass" if values == [1] else ("no pulse pair" if not values else "fail")
+                lines += [f"   * - {div}", f"     - {domain}", f"     - {nanoseconds or '-'}",
+                          f"     - {verdict}"]
+        path.write_text("\n".join(lines) + "\n")
+        self.progress(f"wrote {path}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ReseedCheckpointTest(BdfTest):
+    """Reseed and interval end in one window, K not dividing N, R = 1."""
+
+    async def scenario(self):
+        sessions = [
+            self.session(patterns=6, reseed=2, checkpoint=2),
+            self.session(patterns=7, reseed=3, checkpoint=3, seed_base=3, golden_base=3),
+            self.session(patterns=3, reseed=1, checkpoint=1, seed_base=5, golden_base=6),
+            self.session(patterns=5, reseed=5, checkpoint=4, golden_base=9, fill=3),
+        ]
+        run = Globals(sessions=4, seeds=self.random_seeds(), div_sel=1)
+        self.with_goldens(run, sessions)
+        await self.run_and_check(run, sessions, "reseed and checkpoint")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StaticMaskTest(BdfTest):
+    """Every chain statically masked, then every other chain."""
+
+    async def scenario(self):
+        chains = (1 << self.params["NUM_CHAINS"]) - 1
+        for label, mask in (("all chains masked", chains),
+                            ("odd chains masked", chains & 0xAAAAAAAAAAAAAAAA)):
+            sessions = [self.session(patterns=3, checkpoint=1)]
+            run = Globals(sessions=1, seeds=self.random_seeds(), static_mask=mask)
+            self.with_goldens(run, sessions)
+            result, _ = await self.run_and_check(run, sessions, label)
+            if mask == chains:
+                self.expect(all(signature == 0 for signature in result.sessions[0].signatures),
+                            "the model gives a non-zero signature with every chain masked")
+
+
+# Abort, timeout and handshake
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class AbortTest(BdfTest):
+    """ABORT key during shift, during capture, between sessions and in the exit handshake."""
+
+    def setup(self, tp_differ=False):
+        sessions = [self.session(patterns=4, checkpoint=2, pulse_count=[4, 2] + [1] * 6,
+                                 pulse_start=[0, 2] + [0] * 6),
+                    self.session(patterns=3, seed_base=1, golden_base=2)]
+        if tp_differ:
+            sessions[1].tp_ctrl = sessions[0].tp_ctrl ^ 1
+        run = Globals(sessions=2, seeds=self.random_seeds(), se_pre=6, se_post=6)
+        self.with_goldens(run, sessions)
+        return run, sessions
+
+    async def abort_at(self, label, session_index, offset):
+        """Abort session_index at an offset from its first shift pulse and check the outcome."""
+        run, sessions = self.setup()
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge)
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[session_index],
+                                                          self.params)
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY, at_edge=anchor + offset - 3)
+        region, load, margin = locate(transfer.complete_edge, anchor, load_timeline,
+                                      sessions[session_index].patterns)
+        self.expect(region in ("shift", "window") and margin >= 1,
+                    f"{label}: ABORT landed in {region} of load {load}, margin {margin}")
+        result = self.model.run(run, sessions, self.cut_model,
+                                abort=(session_index, load, "key"))
+        await self.wait_idle(self.run_cycles(run, sessions))
+        plan = self.plan(run, sessions, result, start_edge,
+                         abort=(session_index, load, region == "window"))
+        await self.finish(plan, label)
+        self.progress(f"{label}: accepted at edge {transfer.complete_edge}, {region} of load {load}")
+        return region
+
+    async def scenario(self):
+        length, div = self.params["MAX_CHAIN_LEN"], 2
+        run, sessions = self.setup()
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        period = load_timeline.period
+
+        # Abort in the middle of a load and inside a capture window
+        region = await self.abort_at("abort during shift", 0, period + length * div // 2)
+        self.expect(region == "shift", "the shift abort missed the load")
+        capture = 2 * period + length * div + run.se_pre + 1
+        region = await self.abort_at("abort during capture", 0, capture)
+        self.expect(region == "window", "the capture abort missed the window")
+
+        # Abort in the lead-in of the second session
+        await self.abort_between_sessions()
+
+        # Abort while the exit handshake waits for rst_ack
+        await self.abort_in_handshake()
+
+    async def abort_between_sessions(self):
+        run, sessions = self.setup(tp_differ=True)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        log = self.env.cut["cut_tp_ctrl_en"]
+        target = sessions[1].tp_ctrl & ((1 << self.params["NUM_TP_CTRL"]) - 1)
+        lead_in = await self.env.cut.wait_for("cut_tp_ctrl_en", lambda value: value == target,
+                                              self.run_cycles(run, sessions))
+        changes = [t // CLOCK_PERIOD_PS for t, _, new in log.changes(edge_time(start_edge))
+                   if new == target]
+        lead_in = changes[0] if changes else lead_in
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        second = timeline.LoadTimeline.for_session(run, sessions[1], self.params)
+        self.expect(transfer.complete_edge < lead_in + second.window,
+                    f"ABORT at edge {transfer.complete_edge} is past the lead-in from {lead_in}")
+        result = self.model.run(run, sessions, self.cut_model, abort=(1, -1, "key"))
+        await self.wait_idle(self.run_cycles(run, sessions))
+        plan = self.plan(run, sessions, result, start_edge, abort=(1, -1, False))
+        await self.finish(plan, "abort between sessions")
+
+    async def abort_in_handshake(self):
+        run, sessions = self.setup()
+        responder = self.env.reset_controller
+        responder.prompt_range = (40, 60)
+        result = self.model.run(run, sessions, self.cut_model)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        request = await self.env.cut.wait_for("rst_req", lambda value: value == 1,
+                                              self.run_cycles(run, sessions))
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        self.expect(not transfer.pslverr, "ABORT in the handshake was refused")
+        self.expect(self.env.cut["cut_test_mode"].after_edge(transfer.complete_edge) == 1,
+                    f"ABORT at edge {transfer.complete_edge} came after the release")
+        await self.wait_idle(400)
+        responder.prompt_range = (2, 12)
+        plan = self.plan(run, sessions, result, start_edge)
+        await self.finish(plan, "abort in the exit handshake")
+        self.progress(f"ABORT at edge {transfer.complete_edge}, rst_req rose near {request}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class TimeoutTest(BdfTest):
+    """A run timeout of 1024 cycles aborts at the next pattern boundary."""
+
+    async def scenario(self):
+        sessions = [self.session(patterns=5, checkpoint=1)]
+        run = Globals(sessions=1, seeds=self.random_seeds(), timeout=1,
+                      irq_en=regs.STICKY_TIMEOUT)
+        self.with_goldens(run, sessions)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge)
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        expiry = start_edge + 1024 * run.timeout
+        region, load, margin = locate(expiry, anchor, load_timeline, sessions[0].patterns)
+        self.expect(margin >= 4, f"the timeout lands {margin} cycles from a boundary")
+        result = self.model.run(run, sessions, self.cut_model, abort=(0, load, "timeout"))
+        await self.wait_idle(self.run_cycles(run, sessions))
+        plan = self.plan(run, sessions, result, start_edge, abort=(0, load, region == "window"))
+        await self.finish(plan, "timeout")
+        self.progress(f"timeout at edge {expiry} fell in {region} of load {load}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ConfigErrorTest(BdfTest):
+    """Every configuration error code, its session and the check time."""
+
+    def cases(self):
+        n = self.params["NUM_SESSIONS"]
+        seeds, goldens = self.params["NUM_SEEDS"], self.params["GOLDEN_DEPTH"]
+        good = dict(patterns=2)
+        return [
+            ("sessions zero", dict(sessions=0), []),
+            ("sessions past the list", dict(sessions=n + 1), []),
+            ("DIV select 3", dict(div_sel=3), []),
+            ("SE_PRE zero", dict(se_pre=0), []),
+            ("SE_POST zero", dict(se_post=0), []),
+            ("top-up mode", {}, [dict(mode=regs.MODE_TOPUP)]),
+            ("re-run mode", {}, [good, dict(mode=regs.MODE_RERUN)]),
+            ("mode 3", {}, [dict(mode=3)]),
+            ("no patterns", {}, [good, good, dict(patterns=0)]),
+            ("empty domain set", {}, [dict(domains=0)]),
+            ("domain past NUM_DOMAINS", {}, [dict(domains=1 << self.params["NUM_DOMAINS"])]),
+            ("pulse past slot 15", {}, [good, dict(pulse_start=[14] * 8, pulse_count=[3] * 8)]),
+            ("seed table overrun", {}, [dict(seed_base=seeds - 1, reseed=1, patterns=2)]),
+            ("golden table overrun", {}, [good, dict(golden_base=goldens - 1, checkpoint=1)]),
+            ("fill 5", {}, [dict(fill=5)]),
+            ("top-up INIT 100", {}, [dict(mode=regs.MODE_TOPUP, init=100)]),
+            ("X slice past the chain", {}, [dict(dynamic_masking=1,
+                                                  xslices=[self.params["MAX_CHAIN_LEN"]])]),
+            ("two faults in one session", {}, [dict(patterns=0, fill=6)]),
+        ]
+
+    async def scenario(self):
+        codes = set()
+        for label, global_fields, session_fields in self.cases():
+            fields = dict(sessions=max(1, len(session_fields)), seeds=self.random_seeds(),
+                          irq_en=regs.STICKY_CONFIG_ERROR)
+            fields.update(global_fields)
+            run = Globals(**fields)
+            sessions = [self.session(**changes) for changes in session_fields]
+            sessions += [self.session()] * (self.params["NUM_SESSIONS"] - len(sessions))
+            result = self.model.run(run, sessions, self.cut_model)
+            self.expect(result.error_code != 0, f"{label}: the model finds no error")
+            codes.add(result.error_code)
+            await self.program(run, sessions)
+            start_edge = await self.start()
+            await self.wait_idle(400)
+            plan = self.plan(run, sessions, result, start_edge, entered=False)
+            await self.finish(plan, label)
+
+            # Bound the check time through irq, which follows one cycle later
+            rises = [t // CLOCK_PERIOD_PS for t, _, new in
+                     self.env.cut["irq"].changes(edge_time(start_edge)) if new]
+            limit = 8 + 8 * (run.sessions & 0xF) + 1
+            self.expect(rises and rises[0] - start_edge <= limit,
+                        f"{label}: irq rose at {rises[:1]}, START at {start_edge}, limit {limit}")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            self.progress(f"{label}: code {result.error_code} in session {result.error_session}, "
+                          f"check done in {rises[0] - start_edge if rises else '-'} cycles")
+        missing = set(range(1, 14)) - codes
+        self.progress(f"codes raised: {sorted(codes)}, not reachable in this release: "
+                      f"{sorted(missing)}")
+        self.expect(missing == {12}, f"codes {sorted(missing)} were never raised")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class HandshakeTest(BdfTest):
+    """rst_ack late and never."""
+
+    async def scenario(self):
+        responder = self.env.reset_controller
+        sessions = [self.session(patterns=1)]
+        run = Globals(sessions=1, seeds=self.random_seeds(),
+                      irq_en=regs.STICKY_HANDSHAKE_TIMEOUT)
+        self.with_goldens(run, sessions)
+
+        # Answer late, so bit 5 is set while the block still waits
+        responder.mode = "late"
+        result = self.model.run(run, sessions, self.cut_model)
+        result.sticky |= regs.STICKY_HANDSHAKE_TIMEOUT
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        await self.env.cut.wait_for("rst_req", lambda value: value == 1,
+                                    self.run_cycles(run, sessions))
+        await wait_cycles(HANDSHAKE_LIMIT + 8)
+        self.check_timeout_irq(start_edge)
+        status = await self.regs.read(regs.STATUS)
+        self.expect(status & regs.STATUS_BUSY and self.env.cut["cut_test_mode"].value == 1,
+                    f"STATUS {status:#x} while rst_ack is late, expected busy in test mode")
+        await self.wait_idle(400)
+        plan = self.plan(run, sessions, result, start_edge)
+        await self.finish(plan, "late rst_ack")
+
+        # Never answer, so the block waits until rst_n
+        responder.mode = "never"
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        await self.env.cut.wait_for("rst_req", lambda value: value == 1,
+                                    self.run_cycles(run, sessions))
+        await wait_cycles(HANDSHAKE_LIMIT + 8)
+        self.check_timeout_irq(start_edge)
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"STICKY {sticky:#x} while rst_ack never comes")
+        await wait_cycles(1000)
+        plan = self.plan(run, sessions, result, start_edge, released=False)
+        report = self.checker.check(plan, current_cycle())
+        for message in report.errors:
+            self.fail(f"missing rst_ack: {message}")
+        self.expect(self.env.cut["cut_test_mode"].value == 1, "test mode left without rst_ack")
+
+        # Leave through rst_n
+        cocotb.top.rst_n.value = 0
+        self.mirror.reset()
+        self.env.scoreboard.mode = "idle"
+        await wait_cycles(4)
+        cocotb.top.rst_n.value = 1
+        responder.mode = "prompt"
+        await wait_cycles(3)
+        await self.read_everything()
+        self.progress("rst_n took the block out of the stuck handshake")
+
+    def check_timeout_irq(self, after_edge):
+        requests = [t // CLOCK_PERIOD_PS for t, _, new in
+                    self.env.cut["rst_req"].changes(edge_time(after_edge)) if new]
+        if not self.expect(bool(requests), "rst_req never rose"):
+            return
+        request = requests[0]
+        rises = [t // CLOCK_PERIOD_PS for t, _, new in
+                 self.env.cut["irq"].changes(edge_time(request)) if new]
+        low, high = request + HANDSHAKE_LIMIT - 1, request + HANDSHAKE_LIMIT + 3
+        self.expect(rises and low <= rises[0] <= high,
+                    f"handshake timeout irq rose at {rises[:1]}, rst_req at {request}, "
+                    f"expected {low} to {high}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class MidSessionResetTest(BdfTest):
+    """rst_n in the middle of a load, then an access in the first cycle after it."""
+
+    async def scenario(self):
+        dut = cocotb.top
+        sessions = [self.session(patterns=6)]
+        run = Globals(sessions=1, seeds=self.random_seeds(), irq_en=regs.STICKY_MASK)
+        self.with_goldens(run, sessions)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge)
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        await wait_until(edge_time(anchor + 2 * load_timeline.period + 37) + HALF_PERIOD_PS)
+
+        # Check that every output takes its reset value at once
+        dut.rst_n.value = 0
+        await ReadOnly()
+        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
+                     "rst_req", "irq", "chan_out", "chan_strobe", "PREADY", "PSLVERR", "PRDATA"):
+            value = read_value(getattr(dut, name))
+            self.expect(value == 0, f"{name} is {value:#x} while rst_n is low")
+        reset_edge = current_cycle()
+        self.mirror.reset()
+        self.env.scoreboard.mode = "idle"
+        await wait_cycles(6)
+        for d in range(self.params["NUM_DOMAINS"]):
+            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + 6)
+            self.expect(pulses == list(range(reset_edge + 1, reset_edge + 7)),
+                        f"cut_clk[{d}] pulsed at {pulses} during reset, expected every edge")
+        dut.rst_n.value = 1
+        release = current_cycle()
+
+        # Read in the first cycle that the block accepts
+        await self.regs.read(regs.STICKY, at_edge=release + 2)
+        await self.read_everything()
+        self.progress(f"reset at edge {reset_edge}, first access at edge {release + 2}")
+
+
+# CPU in the CUT
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class CpuInCutTest(BdfTest):
+    """With CPU_IN_CUT, APB is blind in test mode and irq stays low."""
+
+    async def scenario(self):
+        self.expect(self.params["CPU_IN_CUT"] == 1, "this test needs a CPU_IN_CUT build")
+        await self.read_everything()
+        run = Globals(sessions=2, seeds=self.random_seeds(),
+                      irq_en=regs.STICKY_FAIL | regs.STICKY_DONE | regs.STICKY_ABORTED)
+        sessions = [self.session(patterns=6, checkpoint=2),
+                    self.session(patterns=4, seed_base=1, golden_base=3)]
+        self.with_goldens(run, sessions)
+        run.goldens[0] ^= 1
+        result = self.model.run(run, sessions, self.cut_model)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge)
+        end = anchor + sum((s.patterns + 1) * timeline.LoadTimeline.for_session(
+            run, s, self.params).period for s in sessions) - 40
+
+        # Send random traffic in test mode, keys included
+        count = 0
+        while current_cycle() < end:
+            if count % 7 == 3:
+                await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+            await self.random_access()
+            count += 1
+        await self.wait_idle(self.run_cycles(run, sessions))
+        plan = self.plan(run, sessions, result, start_edge)
+        report = await self.finish(plan, "run with CPU_IN_CUT")
+        release = report.release_edge if report.release_edge is not None else current_cycle()
+        irq_changes = self.env.cut["irq"].changes(edge_time(on_edge), edge_time(release) - 1)
+        self.expect(not irq_changes and self.env.cut["irq"].before_edge(on_edge) == 0,
+                    f"irq changed in test mode: {irq_changes[:3]}")
+        await self.read_everything()
+        self.progress(f"{count} accesses in test mode, none took effect")
+
+
+# Other builds
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class BuildSmokeTest(BdfTest):
+    """Identity, reset values and one short checked run on any build."""
+
+    async def scenario(self):
+        p = self.params
+        for addr in (regs.ID, regs.PARAM0, regs.PARAM1, regs.PARAM2, regs.PARAM3,
+                     regs.SHIFT_CFG, regs.STATUS, regs.STICKY):
+            await self.regs.read(addr)
+        domains = self.all_domains()
+        if p["NUM_DOMAINS"] > 2:
+            domains &= ~(1 << (p["NUM_DOMAINS"] // 2))
+        patterns = 12 if p["MAX_CHAIN_LEN"] <= 4 else 2
+        checkpoint = 1 if patterns <= p["GOLDEN_DEPTH"] and p["GOLDEN_DEPTH"] > 1 else 0
+        pulse_count = [1 + d % 4 for d in range(8)]
+        pulse_start = [(3 * d) % 7 for d in range(8)]
+        sessions = [self.session(domains=domains, patterns=patterns, checkpoint=checkpoint,
+                                 pulse_count=pulse_count, pulse_start=pulse_start,
+                                 fill=2 if p["NUM_SEEDS"] > 1 else 0)]
+        static_mask = 0
+        if self.build.cut_x_cell:
+            static_mask = 1 << (p["NUM_CHAINS"] - 1)
+        run = Globals(sessions=1, seeds=self.random_seeds(), static_mask=static_mask,
+                      irq_en=regs.STICKY_DONE)
+        self.with_goldens(run, sessions)
+        await self.run_and_check(run, sessions, f"{self.build.name} run")
+
+        # Fail one interval on the same run where the build is small enough
+        if self.build.single_run:
+            return
+        run.goldens[0] ^= 1 << (p["MISR_WIDTH"] - 1)
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        result, _ = await self.run_and_check(run, sessions, f"{self.build.name} failing run")
+        self.expect(result.records[0].fail, "the model does not fail the planted golden")

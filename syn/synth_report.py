@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Synthesis and timing summary"""
+
+import sys
+from pathlib import Path
+
+CLOCKS = ("clk", "tck")
+TIMED = [("setup", clock, "slow") for clock in CLOCKS] + [("hold", clock, "fast") for clock in CLOCKS]
+PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
+LISTED_PATHS = 10
+
+
+def read_sections(lines):
+    """Split the summary into named sections of key and value pairs."""
+    sections = {}
+    current = None
+    for number, line in enumerate(lines, start=1):
+        if not line.strip():
+            continue
+        key, _, value = line.strip().partition(" ")
+        if key == "SECTION":
+            current = value
+            if current in sections:
+                raise ValueError(f"line {number}: section {current} appears twice")
+            sections[current] = []
+        elif current is None:
+            raise ValueError(f"line {number}: text before the first section")
+        else:
+            sections[current].append((key, value))
+    return sections
+
+
+def read_paths(entries, where):
+    """Group the path lines of a section, checking every field."""
+    if not entries or entries[0][0] != "paths":
+        raise ValueError(f"{where}: path count missing")
+    count = int(entries[0][1])
+    body = entries[1:]
+    if len(body) != count * len(PATH_FIELDS):
+        raise ValueError(f"{where}: {count} paths announced, {len(body)} lines follow")
+    paths = []
+    for index in range(count):
+        chunk = body[index * len(PATH_FIELDS) : (index + 1) * len(PATH_FIELDS)]
+        if tuple(key for key, _ in chunk) != PATH_FIELDS:
+            raise ValueError(f"{where}: path {index} is not {', '.join(PATH_FIELDS)}")
+        path = dict(chunk)
+        path["slack"] = float(path["slack"])
+        path["depth"] = int(path["depth"])
+        paths.append(path)
+    return paths
+
+
+def read_constraint_warnings(lines):
+    """Collect the warnings of check_setup with the objects listed under each."""
+    warnings = []
+    for line in lines:
+        if line.startswith("Warning:"):
+            warnings.append([line.removeprefix("Warning:").strip(), []])
+        elif line.startswith(" ") and warnings:
+            warnings[-1][1].append(line.strip())
+        elif line.strip():
+            raise ValueError(f"check_setup line not understood: {line}")
+    return warnings
+
+
+def summarize(sections, build, expected_macros):
+    problems = []
+    required = ["cells", "area", "repair"] + [" ".join(name) for name in TIMED]
+    required += ["setup_internal clk slow", "setup_paths clk slow", "end"]
+    for name in required:
+        if name not in sections:
+            problems.append(f"report section missing: {name}")
+    if problems:
+        return problems
+
+    # Print size
+    cells = dict(sections["cells"])
+    area = dict(sections["area"])
+    repair = dict(sections["repair"])
+    for key, table in (("standard", cells), ("buffer", cells), ("macro", cells),
+                       ("standard", area), ("macro", area), ("buffers_added", repair)):
+        if key not in table:
+            problems.append(f"report line missing: {key}")
+    if problems:
+        return problems
+    print(f"synth: {build} build")
+    print(f"  standard cells        {int(cells['standard']):>10}")
+    print(f"    of them buffers     {int(cells['buffer']):>10}")
+    print(f"    other cells         {int(cells['standard']) - int(cells['buffer']):>10}")
+    print(f"  macros                {int(cells['macro']):>10}")
+    print(f"  standard cell area    {float(area['standard']):>10.0f} um2")
+    print(f"  macro area            {float(area['macro']):>10.0f} um2")
+    print(f"  buffers added by pre-placement repair {int(repair['buffers_added'])}")
+    if int(cells["macro"]) != expected_macros:
+        problems.append(f"{cells['macro']} RAM macros in the netlist, {expected_macros} expected")
+
+    # Print the worst path of each check
+    for check, clock, corner in TIMED:
+        name = f"{check} {clock} {corner}"
+        entries = sections[name]
+        if entries and entries[0][0] == "clock":
+            problems.append(f"{clock}: clock not defined in the timing run")
+            continue
+        paths = read_paths(entries, name)
+        if not paths:
+            print(f"  {name:<16} no timed path")
+            problems.append(f"{clock}: no timed path at the {corner} corner, so its {check} is not checked")
+            continue
+        worst = paths[0]
+        print(f"  {name:<16} worst slack {worst['slack']:8.3f} ns, {worst['depth']} cells")
+        print(f"    from {worst['startpoint']}")
+        print(f"    to   {worst['endpoint']}")
+
+        # Leave hold to the layout, which repairs it after the clock tree is built
+        if worst["slack"] < 0 and check == "setup":
+            problems.append(f"{clock}: negative setup slack {worst['slack']:.3f} ns at the {corner} corner")
+        elif worst["slack"] < 0:
+            print("    hold is repaired after clock tree synthesis, not checked here")
+
+    # Print the worst register to register path
+    internal = read_paths(sections["setup_internal clk slow"], "internal setup path")
+    if not internal:
+        problems.append("no register to register path on clk")
+    else:
+        worst = internal[0]
+        print(f"  register to register, setup clk slow, worst slack {worst['slack']:8.3f} ns, {worst['depth']} cells")
+        print(f"    from {worst['startpoint']}")
+        print(f"    to   {worst['endpoint']}")
+
+    # List failing setup endpoints
+    failing = [path for path in read_paths(sections["setup_paths clk slow"], "setup paths") if path["slack"] < 0]
+    if failing:
+        print(f"  failing setup endpoints at the slow corner (first {LISTED_PATHS}):")
+        for path in failing[:LISTED_PATHS]:
+            print(f"    {path['slack']:8.3f} ns  {path['depth']:>3} cells  {path['startpoint']} -> {path['endpoint']}")
+    return problems
+
+
+def main(argv):
+    if len(argv) != 4:
+        print("usage: synth_report.py SUMMARY BUILD MACROS", file=sys.stderr)
+        return 2
+    summary_path = Path(argv[1])
+    if not summary_path.is_file():
+        print(f"synth: {summary_path} not found", file=sys.stderr)
+        return 1
+
+    check_path = summary_path.with_name("check_setup.rpt")
+    if not check_path.is_file():
+        print(f"synth: {check_path} not found", file=sys.stderr)
+        return 1
+
+    try:
+        problems = summarize(read_sections(summary_path.read_text().splitlines()), argv[2], int(argv[3]))
+        warnings = read_constraint_warnings(check_path.read_text().splitlines())
+    except ValueError as error:
+        problems = [f"{summary_path.name}: {error}"]
+        warnings = []
+
+    # Print the constraint warnings
+    for text, objects in warnings:
+        print(f"  constraint check: {text} {' '.join(objects)}")
+    for problem in problems:
+        print(f"synth: error: {problem}", file=sys.stderr)
+    if problems:
+        return 1
+    print("synth: every clock timed with no negative setup slack")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
