@@ -89,3 +89,21 @@ format:
 
 format-check:
 	$(VERIBLE_FORMAT) --inplace --verify --failsafe_success=false $(VERILOG_FILES)
+
+# Target measurements on the reference CUT, outside ci
+.PHONY: faults toggle
+
+faults:
+	@echo "faults: stuck-at and transition coverage of the reference CUT, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m dv.targets.faults
+
+toggle:
+	@echo "toggle: shift toggle of the reference CUT at every fill setting, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m dv.targets.toggle
+
+# Top-up encoding of random cubes on the reference configuration, outside ci
+.PHONY: encoding
+
+encoding:
+	@echo "encoding: 1000 random cubes of 400 care bits, reference configuration, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m dv.model.encoding --cubes 1000 --care-bits 400

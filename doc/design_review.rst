@@ -42,21 +42,22 @@ whose test does not exist yet says so.
      - high
      - The ring steps once per ``clk`` cycle during INIT, inside the window, and the
        window is ``max(INIT, SE_PRE + slots + max(SE_POST, DIV/2))``.
-     - Not built yet (decompressor).
+     - ``TopUpTest`` measures the pattern period of top-up sessions at every ``DIV``.
    * - A TAP reset cannot reach the sequencer, and a reset in mid-handshake can pair a
        request with another access's answer.
      - high
      - The TAP reset level crosses through an asynchronously set flop and a
        synchronizer. The clk half never acknowledges a fallen request, and the TCK half
        waits for the acknowledge to fall after a reset.
-     - Sequencer unit test for the TAP-reset abort rule. The TAP and bridge tests are not
-       built yet.
+     - ``TapStartTest`` (TAP reset by ``trst_n`` and by TMS during TAP-started and
+       APB-started runs) and ``BridgeResetTest`` (resets in mid-access, then a new access).
    * - A golden-window read during a session waits for the session's end and stalls an
        ABORT queued behind it.
      - high
      - The golden RAM is arbitrated cycle by cycle. Diagnosis owns it only on its one
        prefetch cycle per interval.
-     - ``dv/top`` golden reads during a session. The TAP-side part is not built yet.
+     - ``CollisionTest``, golden reads over the bridge aimed at the prefetch cycles, then an
+       ABORT through the bridge.
    * - A runtime shift length shorter than the chains leaves captured X in far cells.
      - medium
      - There is no runtime shift length. ``MAX_CHAIN_LEN`` is the longest chain and
@@ -67,7 +68,9 @@ whose test does not exist yet says so.
      - high
      - Encoding is measured in the reference configuration (32-bit ring) with the ring
        filled before slice 0.
-     - Not built yet (decompressor and encoding run).
+     - ``make encoding`` and ``dv/model/test_encoding.py``, with solved cubes decompressed by
+       the model. The first phase shifter with three-tap outputs solved only 74% of cubes, so
+       the table now uses five-tap outputs.
    * - Mean toggle is about the average of load and response densities, so a response
        near 50% gives 28% even at hold 7/8.
      - high
@@ -77,7 +80,8 @@ whose test does not exist yet says so.
    * - One mask seed per BIST session blinds the same cells for the whole session.
      - medium
      - In BIST the dynamic mask enable comes from a list of up to eight X slices.
-     - Not built yet (dynamic masking).
+     - ``DynamicMaskTest`` masks the sweep CUT's X cell through a listed slice and a solved
+       mask seed.
    * - A blanket two-cycle multicycle constraint on CUT ports hides that ``cut_si``
        changes half a shift period before the pulse, a single-cycle path at ``DIV`` = 2.
      - high
@@ -102,10 +106,13 @@ whose test does not exist yet says so.
      - medium
      - The Test-Logic-Reset level is taken from a TCK flop, and only that flop and
        ``trst_n`` drive the asynchronous set.
-     - Not built yet (TAP).
+     - By construction in ``bdf_tap``. ``TapStartTest`` checks that moving between TAP
+       states during a TAP-started run does not abort it. A glitch cannot be shown in
+       zero-delay simulation.
    * - In top-up sessions the mask seed must also create the slice enables, so X cells
        in eight slices need 40 equations in 32 unknowns and cannot be masked.
      - high
      - The X slice list forces the enable in top-up sessions too, so each X cell costs
        one equation.
-     - Not built yet (dynamic masking).
+     - ``dv/model/test_solver.py`` solves the case. ``TopUpTest`` masks an X cell in a
+       top-up session.

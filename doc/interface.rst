@@ -405,7 +405,7 @@ Global registers
      - ``STATUS``
      - RO
      - 0
-     - [0] busy, [1] test mode, [2] started from the TAP, [3] ``rst_req``, [6:4] current session, [11:8] sequencer state
+     - [0] busy, [1] test mode, [2] the last run accepted was started from the TAP (kept until the next START), [3] ``rst_req``, [6:4] current session, [11:8] sequencer state
    * - 0x002C
      - ``STICKY``
      - RW1C
@@ -586,7 +586,7 @@ CUT-side output changes. ``STICKY.done`` is not set by a configuration error. Th
    * - 4
      - ``SE_POST`` is zero
    * - 5
-     - mode is 3, or a mode that this release does not run (top-up and diagnostic re-run, see Known limitations in the README)
+     - mode is 3, or 2 (the diagnostic re-run, which this release does not run)
    * - 6
      - ``N`` is zero
    * - 7
@@ -791,8 +791,8 @@ the start of every unload and steps once per shift period, so slice ``t`` uses
 shifter table of the ring. In BIST sessions the seed is the session's mask seed and
 ``en(t)`` is 1 exactly when ``t`` equals a valid X slice entry. In top-up sessions the
 seed is the per-pattern mask seed and ``en(t)`` is 1 when ``t`` equals a valid X slice
-entry or when ``M(t)[W-1] & M(t)[W-2] & M(t)[W-3]`` is 1. Dynamic masking is not built
-in this release, so only the static mask takes effect.
+entry or when ``M(t)[W-1] & M(t)[W-2] & M(t)[W-3]`` is 1. With dynamic masking off
+(``SESS_CTRL`` bit 20 clear), only the static mask takes effect.
 
 Compactor and MISR
 ==================
@@ -1035,7 +1035,8 @@ Segments
    * - [47:16]
      - data
      - write data
-     - read data of the last access if it was a read that ended done, otherwise 0
+     - while busy, the data taken with the request, and after the access the read data of
+       a read that ended done, otherwise 0
    * - [49:48]
      - status
      - ignored
@@ -1067,9 +1068,10 @@ Update-DR acts on every segment that was in the scan path, that is every segment
 SIB was open before this Update-DR. A segment takes a request when its shifted request
 bit is 1 and its status is not busy. It then stores the write bit, the word offset and
 the data, and its status becomes busy. A request shifted into a busy segment is ignored,
-and a segment whose request bit is 0 keeps every field. Status and data keep their
-values until the next request is taken. A segment whose SIB closes in the same Update-DR
-still takes its request and the access still runs.
+and a segment whose request bit is 0 keeps every field. Apart from the status and data
+that the end of the access sets, the fields keep their values until the next request is
+taken. A segment whose SIB closes in the same Update-DR still takes its request, and the
+access still runs.
 
 Bridge
 ------
@@ -1090,9 +1092,9 @@ the same way.
 The bridge advances only on rising edges of ``tck``, so you must keep ``tck`` running
 (Run-Test/Idle is the usual state) until the access has ended. With ``clk`` at least four
 times as fast as ``tck`` and ``rst_n`` high, when the bridge is free at the Update-DR,
-the access of the ``k``-th requesting segment in segment order has ended by the
-``10 * k``-th rising edge of ``tck`` after the edge that leaves Update-DR. A Capture-DR at
-that edge or later loads its final status.
+the access of the ``k``-th requesting segment in segment order has ended before the
+``10 * k``-th rising edge of ``tck`` after the edge that leaves Update-DR. A Capture-DR
+whose rising edge is that edge or a later one loads the final status.
 
 Resets
 ------
@@ -1105,10 +1107,10 @@ Resets
    * - ``trst_n`` low, or Test-Logic-Reset reached through ``tms``
      - every SIB closes, every segment returns to status idle with all fields zero,
        ``tdo_en`` goes low, the instruction becomes IDCODE and the access in flight is
-       dropped; the TAP reset level rises (see Abort)
+       dropped. The TAP reset level rises (see Abort).
    * - ``rst_n`` low
-     - the access in flight stays busy while ``rst_n`` is low, then ends with status
-       error; queued segments are served normally afterwards
+     - the access in flight stays busy while ``rst_n`` is low and then ends with status
+       error. Queued segments are served normally afterwards.
 
 A dropped access may still be performed on the register file, but its answer is
 discarded and never reaches a later request. An access that the bridge starts while

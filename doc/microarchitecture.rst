@@ -69,7 +69,8 @@ session field that the timing engine and the datapath use (``seq_div_sel`` throu
 ``seq_xslice``). ``seq_window`` is the window length ``WN`` and ``seq_nslot`` the slot
 count. The per-load flags ``seq_load_first``, ``seq_interval_end``, ``seq_reseed_next``,
 ``seq_interval`` and ``seq_pattern`` change only in the cycle after
-``shift_load_start`` and hold through the load and the window that follows it.
+``shift_load_start`` and hold through the load and the window that follows it. Reset
+clears them, so no reseed, snapshot or MISR hold is pending before the first load.
 ``seq_seed_index`` names the seed of the next reseed and changes at least four cycles
 before it.
 

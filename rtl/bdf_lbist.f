@@ -22,4 +22,9 @@ rtl/bdf_xmask.v
 rtl/bdf_compactor.v
 rtl/bdf_misr.v
 rtl/bdf_diag.v
+rtl/bdf_tap.v
+rtl/bdf_ijtag.v
+rtl/bdf_jtag_bridge.v
+rtl/bdf_jtag_bridge_tck.v
+rtl/bdf_jtag_bridge_clk.v
 rtl/bdf_lbist_top.v

@@ -229,14 +229,74 @@ module bdf_lbist_top #(
   wire [  MISR_WIDTH-1:0] diag_res_signature;
   wire                    diag_evt_fail;
 
-  // Test access is not built yet: the bridge stays idle and TDO is never driven
-  assign bridge_req_valid = 1'b0;
-  assign bridge_req_write = 1'b0;
-  assign bridge_req_addr = 16'd0;
-  assign bridge_req_wdata = 32'd0;
-  assign tap_reset_level = 1'b0;
-  assign tdo = 1'b0;
-  assign tdo_en = 1'b0;
+  // Test access port, IJTAG network and bridge
+  wire [             3:0] tap_state;
+  wire                    tap_ijtag_select;
+  wire                    tap_reset_tck;
+  wire                    tap_reset_async;
+  wire                    ijtag_tdo;
+  wire [             6:0] ijtag_busy;
+  wire [             6:0] ijtag_write;
+  wire [            97:0] ijtag_offset;
+  wire [           223:0] ijtag_wdata;
+  wire [             6:0] bridge_tck_done;
+  wire [            31:0] bridge_tck_rdata;
+  wire                    bridge_tck_error;
+
+  bdf_tap u_tap (
+      .tck(tck),
+      .trst_n(trst_n),
+      .tms(tms),
+      .tdi(tdi),
+      .ijtag_tdo(ijtag_tdo),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .tap_state(tap_state),
+      .tap_ijtag_select(tap_ijtag_select),
+      .tap_reset_tck(tap_reset_tck),
+      .tap_reset_async(tap_reset_async)
+  );
+
+  bdf_ijtag u_ijtag (
+      .tck(tck),
+      .trst_n(trst_n),
+      .tdi(tdi),
+      .tap_state(tap_state),
+      .tap_ijtag_select(tap_ijtag_select),
+      .tap_reset_tck(tap_reset_tck),
+      .bridge_tck_done(bridge_tck_done),
+      .bridge_tck_rdata(bridge_tck_rdata),
+      .bridge_tck_error(bridge_tck_error),
+      .ijtag_tdo(ijtag_tdo),
+      .ijtag_busy(ijtag_busy),
+      .ijtag_write(ijtag_write),
+      .ijtag_offset(ijtag_offset),
+      .ijtag_wdata(ijtag_wdata)
+  );
+
+  bdf_jtag_bridge u_jtag_bridge (
+      .tck(tck),
+      .trst_n(trst_n),
+      .tap_reset_tck(tap_reset_tck),
+      .tap_reset_async(tap_reset_async),
+      .ijtag_busy(ijtag_busy),
+      .ijtag_write(ijtag_write),
+      .ijtag_offset(ijtag_offset),
+      .ijtag_wdata(ijtag_wdata),
+      .bridge_tck_done(bridge_tck_done),
+      .bridge_tck_rdata(bridge_tck_rdata),
+      .bridge_tck_error(bridge_tck_error),
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .bridge_req_valid(bridge_req_valid),
+      .bridge_req_write(bridge_req_write),
+      .bridge_req_addr(bridge_req_addr),
+      .bridge_req_wdata(bridge_req_wdata),
+      .bridge_rsp_valid(bridge_rsp_valid),
+      .bridge_rsp_rdata(bridge_rsp_rdata),
+      .bridge_rsp_error(bridge_rsp_error),
+      .tap_reset_level(tap_reset_level)
+  );
 
   // Raw unload is not built yet
   assign chan_out = {NUM_CHANNELS{1'b0}};
@@ -576,6 +636,9 @@ module bdf_lbist_top #(
       .seq_mask_seed(seq_mask_seed),
       .seq_xslice(seq_xslice),
       .prpg_mask_seed(prpg_mask_seed),
+      .shift_lead_w0(shift_lead_w0),
+      .shift_window_w0(shift_window_w0),
+      .shift_topup_clear(shift_topup_clear),
       .shift_slice(shift_slice),
       .shift_slice_first(shift_slice_first),
       .shift_slice_index(shift_slice_index),

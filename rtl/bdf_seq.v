@@ -206,6 +206,7 @@ module bdf_seq #(
       .rf_sess_domains(rf_sess_domains),
       .rf_sess_fill(rf_sess_fill),
       .rf_sess_dyn_mask(rf_sess_dyn_mask),
+      .rf_sess_init(rf_sess_init),
       .rf_sess_patterns(rf_sess_patterns),
       .rf_sess_reseed(rf_sess_reseed),
       .rf_sess_checkpoint(rf_sess_checkpoint),

@@ -21,6 +21,7 @@ module bdf_seq_check #(
     input wire [  7:0] rf_sess_domains,
     input wire [  2:0] rf_sess_fill,
     input wire         rf_sess_dyn_mask,
+    input wire [  6:0] rf_sess_init,
     input wire [ 23:0] rf_sess_patterns,
     input wire [ 23:0] rf_sess_reseed,
     input wire [ 23:0] rf_sess_checkpoint,
@@ -49,6 +50,7 @@ module bdf_seq_check #(
   localparam [7:0] DOMAIN_VALID = DOMAIN_VALID_VALUE[7:0];
   localparam [5:0] PULSE_SLOTS = CAPTURE_SLOTS[5:0];
   localparam [RM_XSLICE_INDEX_WIDTH:0] XSLICE_LIMIT = MAX_CHAIN_LEN[RM_XSLICE_INDEX_WIDTH:0];
+  localparam [6:0] INIT_LIMIT = 7'd64;
   localparam [SEED_AVAIL_BITS-1:0] SEED_TOTAL = NUM_SEEDS[SEED_AVAIL_BITS-1:0];
   localparam [GOLDEN_AVAIL_BITS-1:0] GOLDEN_TOTAL = GOLDEN_DEPTH[GOLDEN_AVAIL_BITS-1:0];
 
@@ -137,6 +139,8 @@ module bdf_seq_check #(
   reg pulses_bad_s1;
   reg fill_bad_s1;
   reg xslice_bad_s1;
+  reg init_bad_s1;
+  reg bist_s1;
   reg [23:0] patterns_s1;
   reg [23:0] reseed_s1;
   reg [23:0] checkpoint_s1;
@@ -154,6 +158,8 @@ module bdf_seq_check #(
       pulses_bad_s1    <= 1'b0;
       fill_bad_s1      <= 1'b0;
       xslice_bad_s1    <= 1'b0;
+      init_bad_s1      <= 1'b0;
+      bist_s1          <= 1'b0;
       patterns_s1      <= 24'd0;
       reseed_s1        <= 24'd0;
       checkpoint_s1    <= 24'd0;
@@ -163,8 +169,10 @@ module bdf_seq_check #(
       goldens_avail_s1 <= {GOLDEN_AVAIL_BITS{1'b0}};
     end else if (check_run && (check_step_q == STEP_FIELDS)) begin
       global_code_s1 <= global_code;
-      // Modes other than BIST are refused until the decompressor and the re-run are built
-      mode_bad_s1 <= (rf_sess_mode != MODE_BIST);
+      // The diagnostic re-run is refused until it is built
+      mode_bad_s1 <= (rf_sess_mode != MODE_BIST) && (rf_sess_mode != MODE_TOPUP);
+      bist_s1 <= (rf_sess_mode == MODE_BIST);
+      init_bad_s1 <= (rf_sess_mode == MODE_TOPUP) && (rf_sess_init > INIT_LIMIT);
       patterns_zero_s1 <= (rf_sess_patterns == 24'd0);
       domains_bad_s1 <= (rf_sess_domains == 8'd0) || ((rf_sess_domains & ~DOMAIN_VALID) != 8'd0);
       pulses_bad_s1 <= |pulse_over;
@@ -203,8 +211,8 @@ module bdf_seq_check #(
       seeds_bad_s3   <= 1'b0;
       goldens_bad_s3 <= 1'b0;
     end else if (check_run && (check_step_q == STEP_COMPARE)) begin
-      seeds_bad_s3 <= seeds_over_s1 ||
-          ((reseed_s1 != 24'd0) && ({{SEED_AVAIL_BITS{1'b0}}, patterns_s1} > seeds_limit_s2));
+      seeds_bad_s3 <= bist_s1 && (seeds_over_s1 ||
+          ((reseed_s1 != 24'd0) && ({{SEED_AVAIL_BITS{1'b0}}, patterns_s1} > seeds_limit_s2)));
       goldens_bad_s3 <= goldens_over_s1 || ((checkpoint_s1 != 24'd0) &&
           ({{GOLDEN_AVAIL_BITS{1'b0}}, patterns_s1} > goldens_limit_s2));
     end
@@ -228,6 +236,8 @@ module bdf_seq_check #(
       check_code = CFG_ERR_GOLDENS;
     end else if (fill_bad_s1) begin
       check_code = CFG_ERR_FILL;
+    end else if (init_bad_s1) begin
+      check_code = CFG_ERR_INIT;
     end else if (xslice_bad_s1) begin
       check_code = CFG_ERR_XSLICE;
     end else begin

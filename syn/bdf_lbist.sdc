@@ -6,8 +6,15 @@ set tck_period 62.5
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 
+# Gated domain clocks leave through the clock gates
+set domain 0
+foreach_in_collection port [get_ports {cut_clk[*]}] {
+  create_generated_clock -name cut_clk_$domain -source [get_ports clk] -divide_by 1 $port
+  incr domain
+}
+
 # The TAP side meets the clk side only through two-flop synchronizers
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+set_clock_groups -asynchronous -group [get_clocks {clk cut_clk_*}] -group [get_clocks tck]
 
 # Port budgets as a fraction of the clk period
 set in_max [expr {0.30 * $clk_period}]

@@ -18,7 +18,7 @@ INIT = 12
 XSLICE = 13
 
 # Modes that the sequencer runs in this release
-RUNNABLE_MODES = (MODE_BIST,)
+RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP)
 
 MAX_SLOTS = 16
 MAX_INIT = 64
@@ -36,12 +36,12 @@ def interval_count(session):
     return 1 if session.checkpoint == 0 else ceil_div(session.patterns, session.checkpoint)
 
 
-def check_session(session, params):
-    """First failing session code, or OK."""
+def check_session(session, params, modes=RUNNABLE_MODES):
+    """First failing session code, or OK. modes lists the modes that the block runs."""
     s = as_session(session)
 
     # Check mode and size
-    if s.mode not in RUNNABLE_MODES:
+    if s.mode not in modes:
         return MODE
     if s.patterns == 0:
         return PATTERNS_ZERO
@@ -69,7 +69,7 @@ def check_session(session, params):
     return OK
 
 
-def check(run, sessions, params):
+def check(run, sessions, params, modes=RUNNABLE_MODES):
     """Return (code, session) as ERROR_INFO reports it, (0, 0) when the run may start."""
     g = as_globals(run)
 
@@ -87,7 +87,7 @@ def check(run, sessions, params):
     if len(sessions) < g.sessions:
         raise ValueError(f"the run names {g.sessions} sessions, {len(sessions)} given")
     for index in range(g.sessions):
-        code = check_session(sessions[index], params)
+        code = check_session(sessions[index], params, modes)
         if code != OK:
             return code, index
     return OK, 0

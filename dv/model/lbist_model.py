@@ -56,6 +56,8 @@ class SessionTrace:
     unload_slices: Optional[np.ndarray] = None
     misr_inputs: Optional[np.ndarray] = None
     ring_states: Optional[np.ndarray] = None
+    unload_masks: Optional[np.ndarray] = None
+    mask_seeds: Optional[np.ndarray] = None
     slots: List[set] = field(default_factory=list)
 
 
@@ -97,8 +99,9 @@ def interval_ends(patterns, checkpoint):
 class LbistModel:
     """Whole-run model: stimulus, capture through a CUT object, compaction and results."""
 
-    def __init__(self, params):
+    def __init__(self, params, modes=config_check.RUNNABLE_MODES):
         self.params = dict(params)
+        self.modes = tuple(modes)
         p = self.params
         for name, (low, high) in PARAMETER_RANGES.items():
             if name not in p:
@@ -180,11 +183,41 @@ class LbistModel:
         toggle_states = np.array(toggle_states, dtype=np.uint64).reshape(loads, L) if s.fill else None
         return ring_states, toggle_states
 
+    def init_eff(self, session):
+        return timeline.init_eff(as_session(session).init, self.prpg_width,
+                                 self.params["NUM_CHANNELS"])
+
+    def channel_words(self, session, load):
+        """Channel words of one top-up load, zero where the session gives none."""
+        s = as_session(session)
+        count = self.init_eff(s) + self.length
+        given = s.channel_words or []
+        words = list(given[load]) if load < len(given) and given[load] is not None else [0] * count
+        if len(words) != count:
+            raise ValueError(f"top-up load {load} takes {count} channel words, got {len(words)}")
+        return words
+
+    def _topup_sequence(self, session, loads):
+        """Ring states S(j, t) of top-up loads and the mask seed that each load leaves."""
+        W, L = self.prpg_width, self.length
+        width_mask = (1 << self.params["NUM_CHANNELS"]) - 1
+        ring_states = np.zeros((loads, L), dtype=np.uint64)
+        end_states = np.zeros(loads, dtype=np.uint64)
+        for j in range(loads):
+            words = [word & width_mask for word in self.channel_words(session, j)]
+            states, end_states[j] = ring.topup_states(words, self.init_eff(session), L, W,
+                                                      self.ring_poly, self.params["NUM_CHANNELS"])
+            ring_states[j] = states
+        return ring_states, end_states
+
     def load_slices(self, run, session, loads=None):
         """cut_si of every chain in every slice, [loads, L, chains], and the ring states."""
         run, s = as_globals(run), as_session(session)
         loads = s.patterns + 1 if loads is None else loads
         L, C = self.length, self.num_chains
+        if s.mode == regs.MODE_TOPUP:
+            ring_states, _ = self._topup_sequence(s, loads)
+            return self.shifter.outputs(ring_states.ravel()).reshape(loads, L, C), ring_states
         ring_states, toggle_states = self._ring_sequence(run, s, loads)
         slices = self.shifter.outputs(ring_states.ravel()).reshape(loads, L, C)
 
@@ -221,8 +254,49 @@ class LbistModel:
         rows = np.concatenate([captured, slices[1:count + 1].reshape(count, -1)], axis=1)
         return rows[:, self.unload_gather]
 
+    def mask_seeds(self, session, loads):
+        """Mask LFSR seed of the unload in each load, zero for load 0 in top-up sessions."""
+        s = as_session(session)
+        W = self.prpg_width
+        if s.mode == regs.MODE_TOPUP:
+            seeds = np.zeros(loads, dtype=np.uint64)
+            if loads > 1:
+                _, end_states = self._topup_sequence(s, loads - 1)
+                seeds[1:] = end_states
+            return seeds
+        return np.full(loads, s.mask_seed & ((1 << W) - 1), dtype=np.uint64)
+
+    def dynamic_mask(self, session, seed):
+        """sel(c, t) & en(t) of one unload, [L, chains] of bool."""
+        s = as_session(session)
+        W = self.prpg_width
+        states = ring.mask_states(int(seed) & ((1 << W) - 1), self.length, W, self.ring_poly)
+        select = ring.mask_selects(states, self.shifter).astype(bool)
+        enable = ring.mask_enables(states, W, s.valid_xslices(), s.mode == regs.MODE_TOPUP)
+        return select & enable.astype(bool)[:, np.newaxis]
+
+    def unload_masks(self, run, session, seeds):
+        """Masked chains of every unload slice, [unloads, L, chains] of bool.
+
+        seeds holds the mask seed of each unload. A BIST session gives the same mask to
+        every unload, so the result is a broadcast view there.
+        """
+        run, s = as_globals(run), as_session(session)
+        L, C = self.length, self.num_chains
+        static = np.array([(run.static_mask >> c) & 1 for c in range(C)], dtype=bool)
+        count = len(seeds)
+        if not s.dynamic_masking:
+            return np.broadcast_to(static, (count, L, C))
+        if s.mode != regs.MODE_TOPUP:
+            single = static[np.newaxis, :] | self.dynamic_mask(s, s.mask_seed)
+            return np.broadcast_to(single, (count, L, C))
+        masks = np.empty((count, L, C), dtype=bool)
+        for index, seed in enumerate(seeds):
+            masks[index] = static[np.newaxis, :] | self.dynamic_mask(s, seed)
+        return masks
+
     def _check_x(self, session_index, unload, masked):
-        live = (unload == X) & ~masked[np.newaxis, np.newaxis, :]
+        live = (unload == X) & ~masked
         if live.any():
             load, t, chain = (int(v) for v in np.argwhere(live)[0])
             cell = int(self.unload_cell[t, chain] - self.offsets[chain])
@@ -261,9 +335,10 @@ class LbistModel:
             unload = np.zeros((0, L, C), dtype=np.uint8)
 
         # Mask and compact
-        masked = np.array([(run.static_mask >> c) & 1 for c in range(C)], dtype=bool)
+        seeds = self.mask_seeds(s, loads) if loads else np.zeros(0, dtype=np.uint64)
+        masked = self.unload_masks(run, s, seeds[1:unloaded + 1])
         self._check_x(index, unload, masked)
-        compacted = np.where(masked[np.newaxis, np.newaxis, :], 0, unload).astype(np.uint8)
+        compacted = np.where(masked, 0, unload).astype(np.uint8)
         inputs = self.compactor.inputs(compacted.reshape(-1, C)).reshape(unloaded, L)
 
         # Sign every interval that closes by the last load
@@ -296,9 +371,12 @@ class LbistModel:
             full_unload[1:] = unload
             full_inputs = np.zeros((loads, L), dtype=np.uint64)
             full_inputs[1:] = inputs
+            full_masks = np.zeros((loads, L, C), dtype=bool)
+            full_masks[1:] = masked
             trace = SessionTrace(load_slices=slices, loaded_states=states, captured=captured,
                                  unload_slices=full_unload, misr_inputs=full_inputs,
-                                 ring_states=ring_states, slots=slots)
+                                 ring_states=ring_states, unload_masks=full_masks,
+                                 mask_seeds=seeds, slots=slots)
         return SessionResult(index, record, signatures, ends, loads, trace)
 
     def _golden(self, run, entry):
@@ -323,7 +401,7 @@ class LbistModel:
         result.records = list(prior.records) if prior else empty
 
         # Configuration check
-        code, session_index = config_check.check(run, sessions, self.params)
+        code, session_index = config_check.check(run, sessions, self.params, self.modes)
         if code:
             result.sticky |= regs.STICKY_CONFIG_ERROR
             result.error_code, result.error_session = code, session_index
@@ -369,7 +447,7 @@ class LbistModel:
         """Interval signatures of every session of the run, for use as goldens."""
         run = as_globals(run)
         sessions = [as_session(s) for s in sessions]
-        code, index = config_check.check(run, sessions, self.params)
+        code, index = config_check.check(run, sessions, self.params, self.modes)
         if code:
             raise ValueError(f"configuration check fails with code {code} in session {index}")
         return [self.simulate_session(i, run, sessions[i], cut, compare=False,

@@ -283,6 +283,7 @@ class Session:
     diag_interval: int = 0
     tp_ctrl: int = 0
     tp_obs: int = 0
+    channel_words: Optional[List[List[int]]] = None
 
     def domain_list(self):
         return [d for d in range(8) if (self.domains >> d) & 1]

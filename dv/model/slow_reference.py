@@ -64,11 +64,22 @@ def step_bits(state, coefficients):
     return [top] + [state[i - 1] ^ (coefficients[i] & top) for i in range(1, len(state))]
 
 
-def session(params, chain_lengths, run, sess, cut):
-    """Shift, capture and sign one BIST session cell by cell.
+def inject(state, word, num_channels):
+    """XOR channel k into stage floor((2k+1) * W / (2n))."""
+    width = len(state)
+    result = list(state)
+    for k in range(num_channels):
+        result[(2 * k + 1) * width // (2 * num_channels)] ^= (word >> k) & 1
+    return result
+
+
+def session(params, chain_lengths, run, sess, cut, masks=None):
+    """Shift, capture and sign one BIST or top-up session cell by cell.
 
     Returns load slices [loads][L][chains], loaded states [loads][cells], unload
     slices [loads][L][chains] (load 0 left as None) and the interval signatures.
+    When masks is a list, the masked chains of every unload slice are appended to it,
+    [L][chains] of 0/1 per load, None for load 0.
     """
     W = params["PRPG_WIDTH"]
     M = params["MISR_WIDTH"]
@@ -92,33 +103,66 @@ def session(params, chain_lengths, run, sess, cut):
     load_slices, loaded, unloads, signatures = [], [], [], []
     misr = galois.Poly.Zero(GF2)
     state = toggle = None
+    topup = sess.mode == 1
+    channels = params["NUM_CHANNELS"]
+    init = sess.init or -(-W // channels)
+    listed = [index for index in sess.xslices if index is not None]
+    mask_seed = bits_of(sess.mask_seed, W)
 
     for j in range(N + 1):
+        # Fill the ring from the channels, starting from zero
+        if topup:
+            given = sess.channel_words or []
+            words = given[j] if j < len(given) and given[j] is not None else [0] * (init + L)
+            state = [0] * W
+            for word in words[:init]:
+                state = inject(step_bits(state, coefficients), word, channels)
+
         # Seed the ring and the toggle LFSR
-        if j == 0 or (sess.reseed and j < N and j % sess.reseed == 0):
+        elif j == 0 or (sess.reseed and j < N and j % sess.reseed == 0):
             seed = run.seeds[sess.seed_base + (j // sess.reseed if sess.reseed else 0)]
             state = bits_of(seed, W)
             toggle = list(reversed(state))
             toggle[0] = 1
 
-        # Shift one slice per period, sampling scan-out before the pulse
-        slices, unload = [], []
+        # Shift one slice per period, sampling scan-out and the mask before the pulse
+        slices, unload, masked = [], [], []
+        mask_state = list(mask_seed)
         for t in range(L):
             unload.append([chain[-1] for chain in chains])
+            enable = t in listed or (topup and mask_state[W - 1] and mask_state[W - 2]
+                                     and mask_state[W - 3])
+            row = []
+            for c in range(C):
+                select = sum(a & b for a, b in zip(taps[c], mask_state)) & 1
+                dynamic = sess.dynamic_masking and enable and select
+                row.append(int(bool((run.static_mask >> c) & 1 or dynamic)))
+            masked.append(row)
+            mask_state = step_bits(mask_state, coefficients)
             current = []
             for c in range(C):
-                taken = t == 0 or all(toggle[(c + i * (W // 4)) % W] for i in range(sess.fill))
+                taken = topup or t == 0 or all(toggle[(c + i * (W // 4)) % W]
+                                               for i in range(sess.fill))
                 value = sum(a & b for a, b in zip(taps[c], state)) & 1
                 current.append(value if taken else previous[c])
             previous = current
             slices.append(current)
             state = step_bits(state, coefficients)
-            toggle = step_bits(toggle, coefficients)
+            if topup:
+                state = inject(state, words[init + t], channels)
+            else:
+                toggle = step_bits(toggle, coefficients)
             for c, chain in enumerate(chains):
                 chain.insert(0, current[c])
                 chain.pop()
         load_slices.append(slices)
         loaded.append([value for chain in chains for value in chain])
+        if masks is not None:
+            masks.append(masked if j else None)
+
+        # Keep the state after the last step as the mask seed of this pattern's unload
+        if topup:
+            mask_seed = list(state)
 
         # Sign the unload of the previous pattern
         if j == 0:
@@ -128,7 +172,7 @@ def session(params, chain_lengths, run, sess, cut):
             for t in range(L):
                 word = 0
                 for c in range(C):
-                    if (run.static_mask >> c) & 1:
+                    if masked[t][c]:
                         continue
                     if unload[t][c] == X:
                         raise XReachedMisr(f"load {j} slice {t} chain {c}")

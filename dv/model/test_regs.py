@@ -154,7 +154,7 @@ CASES = [
     ("SE_PRE zero", lambda r, s: setattr(r, "se_pre", 0), (3, 0)),
     ("SE_POST zero", lambda r, s: setattr(r, "se_post", 0), (4, 0)),
     ("mode 3", lambda r, s: setattr(s[1], "mode", 3), (5, 1)),
-    ("top-up", lambda r, s: setattr(s[0], "mode", 1), (5, 0)),
+    ("top-up", lambda r, s: setattr(s[0], "mode", 1), (0, 0)),
     ("re-run", lambda r, s: setattr(s[1], "mode", 2), (5, 1)),
     ("no patterns", lambda r, s: setattr(s[1], "patterns", 0), (6, 1)),
     ("empty domain set", lambda r, s: setattr(s[0], "domains", 0), (7, 0)),
@@ -189,8 +189,10 @@ def test_configuration_codes(name, change, expected):
 
 
 def test_top_up_init_code_order():
-    # Top-up is refused with code 5 before its INIT is looked at
+    # Top-up runs, so its INIT is checked after the fill
     session = Session(mode=1, domains=1, patterns=1, init=100)
-    assert config_check.check_session(session, SMALL_BUILD) == 5
+    assert config_check.check_session(session, SMALL_BUILD) == 12
+    session.fill = 5
+    assert config_check.check_session(session, SMALL_BUILD) == 11
     assert config_check.seeds_used(Session(patterns=10, reseed=3)) == 4
     assert config_check.interval_count(Session(patterns=10, checkpoint=0)) == 1

@@ -140,6 +140,14 @@ class LoadTimeline:
         first = -self.half - 1 - self.init
         return [first + i for i in range(self.init)] + [self.slice_edge(t) for t in range(self.length)]
 
+    def strobe_cycles(self):
+        """Edges after which chan_strobe is high for one cycle, relative to this load's P(0)."""
+        return [edge - 1 for edge in self.channel_edges()]
+
+    def topup_mask_seed(self):
+        """Edge of the window that takes the mask seed and clears the ring, None in BIST."""
+        return self.w0 + self.window - self.half - 1 - self.init if self.topup else None
+
     # Per-domain pulses
 
     def clock_edges(self, domain, capture=True):
@@ -168,6 +176,7 @@ class LoadTimeline:
             result[f"se_rise_{d}"] = self.se_rise(d)
         if self.topup:
             result["topup_init"] = self.topup_init_edges()
+            result["topup_mask_seed"] = self.topup_mask_seed()
         return result
 
 

@@ -192,7 +192,7 @@ def depth_change(code):
 
 
 def statements(lines):
-    """Group the code lines of a file into statements of (first line index, indices)."""
+    """Group the code lines of a file into statements, each a list of line indices."""
     groups = []
     current = []
     depth = 0

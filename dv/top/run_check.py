@@ -81,6 +81,7 @@ class RunReport:
     capture_gaps: dict = field(default_factory=dict)
     slices_checked: int = 0
     unload_bits_checked: int = 0
+    strobes_checked: int = 0
 
     def error(self, message):
         self.errors.append(message)
@@ -183,9 +184,12 @@ class RunChecker:
         # Compare scan data
         pulse_edges = {edge for edges in observed.values() for edge in edges}
         self.check_scan_data(plan, report, pulse_edges, on_edge, last_edge)
-        strobes = logs["chan_strobe"].changes(edge_time(on_edge), edge_time(last_edge))
-        if strobes:
-            report.error(f"chan_strobe changed at {strobes[0][0]} ps in a BIST run")
+        if any(session_plan.timeline.topup for session_plan in plan.sessions):
+            self.check_strobes(plan, report, on_edge, last_edge)
+        else:
+            strobes = logs["chan_strobe"].changes(edge_time(on_edge), edge_time(last_edge))
+            if strobes:
+                report.error(f"chan_strobe changed at {strobes[0][0]} ps in a BIST run")
         self.measure(plan, report, observed)
         return report
 
@@ -379,6 +383,52 @@ class RunChecker:
                                          f"{values[t]:#x} under {known[t]:#x}")
         if mismatches > ERROR_LIMIT:
             report.error(f"{mismatches} scan data mismatches in all")
+
+    def check_strobes(self, plan, report, on_edge, last_edge):
+        """chan_strobe high in the cycle before every edge that takes a channel word, low elsewhere."""
+        log = self.cut.logs["chan_strobe"]
+        if log.before_edge(on_edge):
+            report.error("chan_strobe was high before test entry")
+
+        # Collect the cycles in which the strobe was high
+        observed = set()
+        rise = None
+        for time_ps, _, new in log.changes(edge_time(on_edge), edge_time(last_edge)):
+            if time_ps % CLOCK_PERIOD_PS:
+                report.error(f"chan_strobe changed at {time_ps} ps, off a clk rising edge")
+                continue
+            edge = time_ps // CLOCK_PERIOD_PS
+            if new:
+                rise = edge
+            elif rise is not None:
+                observed.update(range(rise, edge))
+                rise = None
+        if rise is not None:
+            observed.update(range(rise, last_edge))
+
+        # Expect INIT_eff cycles before each load and one per shift period during it
+        expected = set()
+        for session_plan, anchor in zip(plan.sessions, report.anchors):
+            load_timeline = session_plan.timeline
+            if anchor is None or not load_timeline.topup:
+                continue
+            for load in range(session_plan.loads):
+                origin = anchor + load * load_timeline.period
+                expected.update(origin + edge for edge in load_timeline.strobe_cycles())
+
+        # Leave out the window after the last load of an aborted run
+        # Its INIT words are requested before the abort decision, so they may or may not come.
+        if plan.aborted and plan.sessions:
+            last = plan.sessions[-1]
+            anchor = report.anchors[-1] if len(report.anchors) == len(plan.sessions) else None
+            if anchor is None:
+                cutoff = max(expected, default=on_edge) + 1
+            else:
+                cutoff = anchor + (last.loads - 1) * last.timeline.period + last.timeline.w0
+            observed = {edge for edge in observed if edge < cutoff}
+            expected = {edge for edge in expected if edge < cutoff}
+        report.strobes_checked = len(expected)
+        self.compare_edges(report, "chan_strobe cycles", sorted(observed), sorted(expected))
 
     def measure(self, plan, report, observed):
         """Pattern periods and launch-to-capture gaps taken from the observed pulses."""

@@ -3,12 +3,13 @@
 import bisect
 import logging
 import random
+from collections import deque
 from dataclasses import dataclass
 from typing import Optional
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from pyuvm import (
@@ -471,6 +472,71 @@ class ModeExitMonitor(uvm_component):
         self.errors.append(message)
 
 
+# Tester channels
+
+
+class ChannelDriver(uvm_component):
+    """Presents the next channel word on chan_in in every cycle in which chan_strobe is high."""
+
+    def build_phase(self):
+        self.armed = Event()
+        self.rng = random.Random(0xC4A7)
+        self.clear()
+
+    def clear(self):
+        self.loads = deque()
+        self.current = deque()
+        self.load_index = -1
+        self.taken = []
+        self.extra = []
+
+    def arm(self, loads):
+        """Queue one list of words per load, in the order in which the run takes them."""
+        self.clear()
+        self.loads = deque(list(words) for words in loads)
+        self.armed.set()
+
+    def disarm(self):
+        self.armed.clear()
+        cocotb.top.chan_in.value = 0
+
+    @property
+    def pending(self):
+        return len(self.current) + sum(len(words) for words in self.loads)
+
+    def next_word(self):
+        while not self.current and self.loads:
+            self.current = deque(self.loads.popleft())
+            self.load_index += 1
+        return self.current.popleft() if self.current else None
+
+    async def run_phase(self):
+        dut = cocotb.top
+        width = len(dut.chan_in)
+        while True:
+            if not self.armed.is_set():
+                await self.armed.wait()
+            await FallingEdge(dut.clk)
+            if not self.armed.is_set():
+                continue
+
+            # Drive noise between strobes
+            # A block that samples chan_in at any other edge then loads a wrong slice.
+            if not read_value(dut.chan_strobe):
+                dut.chan_in.value = self.rng.getrandbits(width)
+                continue
+
+            # Present the word for the edge that ends this cycle
+            edge = current_cycle() + 1
+            word = self.next_word()
+            if word is None:
+                self.extra.append(edge)
+                word = self.rng.getrandbits(width)
+            else:
+                self.taken.append((edge, self.load_index, word))
+            dut.chan_in.value = word
+
+
 # Register mirror and scoreboard
 
 
@@ -663,6 +729,7 @@ class BdfEnv(uvm_env):
         self.cut = CutMonitor("cut", self)
         self.pulses = PulseMonitor("pulses", self)
         self.mode_exit = ModeExitMonitor("mode_exit", self)
+        self.channels = ChannelDriver("channels", self)
         self.scoreboard = Scoreboard("scoreboard", self)
 
     def connect_phase(self):
@@ -676,6 +743,10 @@ class BdfEnv(uvm_env):
         dut.rst_ack.value = 0
         dut.func_rst_n.value = 0
         dut.chan_in.value = 0
+        dut.tck.value = 0
+        dut.tms.value = 1
+        dut.tdi.value = 0
+        dut.trst_n.value = 0
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=True)
         await wait_cycles(4)
         dut.rst_n.value = 1

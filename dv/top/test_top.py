@@ -23,6 +23,7 @@ GROUPS = {
     "small_reset": ("small", ["HandshakeTest", "MidSessionResetTest"]),
     "small_cpu": ("small_cpu", ["CpuInCutTest"]),
     "unequal": ("unequal", ["BuildSmokeTest"]),
+    "unequal_masking": ("unequal", ["DynamicMaskTest"]),
     "two_cells": ("two_cells", ["BuildSmokeTest"]),
     "long_chains": ("long_chains", ["BuildSmokeTest"]),
     "wide": ("wide", ["BuildSmokeTest"]),

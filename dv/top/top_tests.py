@@ -1,18 +1,20 @@
 # Top-level tests
 
+import os
 import random
 import zlib
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly
 from pyuvm import ConfigDB, uvm_test
 
 from dv.common.runner import build_root
-from dv.model import regs, timeline
+from dv.model import regs, solver, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
-from dv.model.lbist_model import LbistModel
+from dv.model.lbist_model import LbistModel, XInMisrError
 from dv.model.regs import Globals, Session
 from dv.top.builds import BUILDS
 from dv.top.run_check import RunChecker, RunPlan, SessionPlan, locate
@@ -31,6 +33,30 @@ from dv.top.tb_env import (
 SIM_TIMEOUT_MS = 60
 POLL_CYCLES = 64
 UNMAPPED_SAMPLES = 48
+MEASUREMENT_TITLE = "Pattern timing measurements"
+
+
+def write_measurements(key, lines):
+    """Store one section of the measurement report and rebuild the report from every section.
+
+    Each build runs in its own simulator process, so every section has its own file and
+    both files are replaced in one rename.
+    """
+    folder = build_root() / "top"
+    sections = folder / "measurements"
+    sections.mkdir(parents=True, exist_ok=True)
+    replace_file(sections / f"{key}.rst", "\n".join(lines) + "\n")
+    parts = sorted(sections.glob("*.rst"), key=lambda part: (part.stem != "timing", part.stem))
+    body = "\n".join(part.read_text() for part in parts)
+    path = folder / "measurements.rst"
+    replace_file(path, f"{MEASUREMENT_TITLE}\n{'=' * len(MEASUREMENT_TITLE)}\n\n{body}")
+    return path
+
+
+def replace_file(path, text):
+    temporary = path.with_name(f".{path.name}.{os.getpid()}")
+    temporary.write_text(text)
+    os.replace(temporary, path)
 
 
 class BdfTest(uvm_test):
@@ -572,11 +598,7 @@ class TimingTest(BdfTest):
         self.write_report(rows, gaps)
 
     def write_report(self, rows, gaps):
-        folder = build_root() / "top"
-        folder.mkdir(parents=True, exist_ok=True)
-        path = folder / "measurements.rst"
-        lines = ["Pattern timing measurements", "===========================", "",
-                 f"Build {self.build.name}, chain length {self.params['MAX_CHAIN_LEN']}, clk period "
+        lines = [f"Build {self.build.name}, chain length {self.params['MAX_CHAIN_LEN']}, clk period "
                  f"{CLOCK_PERIOD_PS / 1000:g} ns, SE_PRE and SE_POST 1, every domain with two "
                  "pulses in slots 0 to 3.", "",
                  ".. list-table::", "   :header-rows: 1", "",
@@ -603,7 +625,7 @@ class TimingTest(BdfTest):
                 verdict = "pass" if values == [1] else ("no pulse pair" if not values else "fail")
                 lines += [f"   * - {div}", f"     - {domain}", f"     - {nanoseconds or '-'}",
                           f"     - {verdict}"]
-        path.write_text("\n".join(lines) + "\n")
+        path = write_measurements("timing", lines)
         self.progress(f"wrote {path}")
 
 
@@ -638,6 +660,109 @@ class StaticMaskTest(BdfTest):
             if mask == chains:
                 self.expect(all(signature == 0 for signature in result.sessions[0].signatures),
                             "the model gives a non-zero signature with every chain masked")
+
+
+# Dynamic masking
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DynamicMaskTest(BdfTest):
+    """The X cell masked through the X slice list and a solved mask seed, static mask clear."""
+
+    def x_position(self):
+        """(chain, unload slice) of the X cell of the sweep CUT."""
+        sweep = self.cut_model.sweep
+        chain = int(sweep.cell_chain[sweep.x_index])
+        cell = int(sweep.cell_position[sweep.x_index])
+        return chain, solver.unload_slice_of_cell(chain, cell, sweep.chain_lengths)
+
+    def check_mask(self, result, sessions, mask_solver, static_mask):
+        """Masked chains in the model trace against sel(c, t) from the solver's matrices."""
+        C, L = self.params["NUM_CHAINS"], self.params["MAX_CHAIN_LEN"]
+        static = [bool((static_mask >> c) & 1) for c in range(C)]
+        kept = 0
+        for session, outcome in zip(sessions, result.sessions):
+            seed = [(session.mask_seed >> i) & 1 for i in range(self.params["PRPG_WIDTH"])]
+            masks = outcome.trace.unload_masks
+            listed = set(session.valid_xslices()) if session.dynamic_masking else set()
+            for t in range(L):
+                for c in range(C):
+                    select = t in listed and int(mask_solver.select_row(c, t) @ seed) % 2 == 1
+                    expected = static[c] or select
+                    kept += t in listed and not expected
+                    if not all(bool(row[t, c]) == expected for row in masks[1:]):
+                        self.fail(f"session {outcome.index}: model masks chain {c} in slice {t} "
+                                  f"as {bool(masks[1, t, c])}, expected {expected}")
+                        return kept
+        return kept
+
+    async def scenario(self):
+        if not self.expect(self.build.cut_x_cell, "this test needs a build with an X cell"):
+            return
+        p = self.params
+        L = p["MAX_CHAIN_LEN"]
+        x_chain, x_slice = self.x_position()
+        mask_solver = solver.MaskSolver(p)
+        rng = np.random.default_rng(self.rng.getrandbits(32))
+        self.progress(f"X cell in chain {x_chain}, unload slice {x_slice}")
+
+        # Keep chains 0 to 7 in the X slice, and select chains 0 to 15 in slice 17
+        listed = [[x_slice, 3, L // 4, L - 1], [x_slice, 1, 2, 17, 100, L // 2, L - 2, L - 1]]
+        kept = [(c, x_slice) for c in range(8) if c != x_chain]
+        selected = [(c, 17) for c in range(16) if c != x_chain]
+        seeds = [mask_solver.seed([(x_chain, x_slice)], listed[0], kept, rng),
+                 mask_solver.seed([(x_chain, x_slice)] + selected, listed[1], (), rng)]
+        sessions = [
+            self.session(patterns=6, checkpoint=2, dynamic_masking=1, xslices=listed[0],
+                         mask_seed=seeds[0]),
+            self.session(patterns=4, checkpoint=1, reseed=2, fill=2, seed_base=1, golden_base=3,
+                         dynamic_masking=1, xslices=listed[1], mask_seed=seeds[1],
+                         pulse_count=[2, 1] + [1] * 6, pulse_start=[0, 1] + [0] * 6),
+        ]
+        run = Globals(sessions=2, seeds=self.random_seeds(), static_mask=0,
+                      irq_en=regs.STICKY_DONE | regs.STICKY_FAIL)
+        self.with_goldens(run, sessions)
+        self.progress(f"mask seeds {seeds[0]:#x} and {seeds[1]:#x}, X slices {listed}")
+        result, _ = await self.run_and_check(run, sessions, "solved mask seeds")
+        kept_bits = self.check_mask(result, sessions, mask_solver, run.static_mask)
+        self.expect(kept_bits > 0, "no chain stays unmasked in a listed slice")
+        self.expect(not result.sticky & regs.STICKY_FAIL, "the model expects a failure")
+        self.progress(f"{kept_bits} chain slices stay unmasked in listed slices")
+
+        # Turn masking off, then combine the static and dynamic masks
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        static_mask = 1 << x_chain
+        every_chain = mask_solver.seed([(c, 0) for c in range(p["NUM_CHAINS"])], [0])
+        sessions = [
+            self.session(patterns=3, checkpoint=1, xslices=[0, x_slice, L - 1],
+                         mask_seed=every_chain),
+            self.session(patterns=3, seed_base=1, golden_base=3, dynamic_masking=1,
+                         xslices=[0, 7], mask_seed=every_chain),
+        ]
+        run = Globals(sessions=2, seeds=self.random_seeds(), static_mask=static_mask,
+                      irq_en=regs.STICKY_DONE | regs.STICKY_FAIL)
+        self.with_goldens(run, sessions)
+        result, _ = await self.run_and_check(run, sessions, "masking off, then static and dynamic")
+        self.check_mask(result, sessions, mask_solver, static_mask)
+
+        # Expect the model to flag the X under a wrong seed or list
+        wrong = mask_solver.seed([], listed[0], [(x_chain, x_slice)], rng)
+        unlisted = [t for t in listed[0] if t != x_slice]
+        for label, fields in (("wrong mask seed", dict(mask_seed=wrong)),
+                              ("X slice not listed", dict(xslices=unlisted))):
+            session = self.session(patterns=3, dynamic_masking=1, xslices=listed[0],
+                                   mask_seed=seeds[0])
+            for name, value in fields.items():
+                setattr(session, name, value)
+            try:
+                self.model.run(Globals(sessions=1, seeds=self.random_seeds()), [session],
+                               self.cut_model, compare=False)
+                self.fail(f"{label}: the model does not flag the X")
+            except XInMisrError as error:
+                self.expect((error.chain, error.slice_index) == (x_chain, x_slice),
+                            f"{label}: the model flags {error}, expected chain {x_chain} slice "
+                            f"{x_slice}")
+                self.progress(f"{label}: {error}")
 
 
 # Abort, timeout and handshake
@@ -777,7 +902,6 @@ class ConfigErrorTest(BdfTest):
             ("DIV select 3", dict(div_sel=3), []),
             ("SE_PRE zero", dict(se_pre=0), []),
             ("SE_POST zero", dict(se_post=0), []),
-            ("top-up mode", {}, [dict(mode=regs.MODE_TOPUP)]),
             ("re-run mode", {}, [good, dict(mode=regs.MODE_RERUN)]),
             ("mode 3", {}, [dict(mode=3)]),
             ("no patterns", {}, [good, good, dict(patterns=0)]),
@@ -821,9 +945,8 @@ class ConfigErrorTest(BdfTest):
             self.progress(f"{label}: code {result.error_code} in session {result.error_session}, "
                           f"check done in {rises[0] - start_edge if rises else '-'} cycles")
         missing = set(range(1, 14)) - codes
-        self.progress(f"codes raised: {sorted(codes)}, not reachable in this release: "
-                      f"{sorted(missing)}")
-        self.expect(missing == {12}, f"codes {sorted(missing)} were never raised")
+        self.progress(f"codes raised: {sorted(codes)}")
+        self.expect(not missing, f"codes {sorted(missing)} were never raised")
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")

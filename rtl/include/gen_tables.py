@@ -19,6 +19,7 @@ SEP_CAP = 4096
 SEP_BITS = 16
 SEARCH_SEED = 1687
 LOOKAHEAD = 8
+SAMPLED_SHAPES = 6000
 HERE = pathlib.Path(__file__).resolve().parent
 POLY_FILE = "bdf_poly_table.vh"
 PS_FILE = "bdf_ps_table.vh"
@@ -94,12 +95,31 @@ def tap_classes(width, taps, spread):
     return shapes
 
 
+def sampled_classes(width, taps, spread, count, rng):
+    """A fixed random sample of tap shapes, for widths where listing every shape is too slow."""
+    shapes = set()
+    attempts = 0
+    while len(shapes) < count and attempts < 50 * count:
+        attempts += 1
+        picked = sorted(rng.sample(range(width), taps))
+        shape = tuple(tap - picked[0] for tap in picked)
+        gaps = [b - a for a, b in zip(shape, shape[1:])]
+        if spread and (min(gaps) < 2 or shape[-1] >= width - 1):
+            continue
+        shapes.add(shape)
+    return sorted(shapes)
+
+
 def candidate_tiers(width):
+    # Five taps come first, because three-tap outputs of a sparse ring leave the top-up
+    # equations of short slice runs dependent, and fewer cubes encode.
+    rng = random.Random(SEARCH_SEED * 1000 + width)
+    yield sampled_classes(width, 5, True, SAMPLED_SHAPES, rng)
+    yield sampled_classes(width, 5, False, SAMPLED_SHAPES, rng)
+    yield sampled_classes(width, 7, True, SAMPLED_SHAPES, rng)
+    yield sampled_classes(width, 7, False, SAMPLED_SHAPES, rng)
     yield tap_classes(width, 3, True)
     yield tap_classes(width, 3, False)
-    yield tap_classes(width, 5, True)
-    yield tap_classes(width, 5, False)
-    yield tap_classes(width, 1, False)
 
 
 class ShifterSearch:

@@ -3,14 +3,6 @@
 // The enable latch of the clock gate is the one intended latch of the design.
 lint_off -rule LATCH -file "*rtl/tech/bdf_clock_gate.v" -match "*cg_enable_lat*"
 
-// The test access port and its bridge are not built yet, so their ports and the
-// bridge response are left unconnected in the top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'tck'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'tms'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'tdi'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'trst_n'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'bridge_rsp_*'"
-
 // The diagnostic re-run is not built yet, so its target fields have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bdf_lbist_top.v" -match "*: 'rf_sess_diag_*'"
 

@@ -103,3 +103,52 @@ bind bdf_lbist_top bdf_scan_in_checker #(
     .shift_slice_first(shift_slice_first),
     .cut_si(cut_si)
 );
+
+bind bdf_lbist_top bdf_tap_checker u_tap_checker (
+    .tck(tck),
+    .trst_n(trst_n),
+    .tms(tms),
+    .tap_state(tap_state),
+    .tap_reset_tck(tap_reset_tck),
+    .tdo_en(tdo_en),
+    .bridge_tck_req(u_jtag_bridge.bridge_tck_req),
+    .bridge_tck_write(u_jtag_bridge.bridge_tck_write),
+    .bridge_tck_addr(u_jtag_bridge.bridge_tck_addr),
+    .bridge_tck_wdata(u_jtag_bridge.bridge_tck_wdata),
+    .bridge_tck_ack_sync(u_jtag_bridge.u_bridge_tck.bridge_ack_sync),
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .bridge_clk_req_sync(u_jtag_bridge.u_bridge_clk.bridge_req_sync),
+    .bridge_clk_ack(u_jtag_bridge.bridge_clk_ack),
+    .bridge_clk_rdata(u_jtag_bridge.bridge_clk_rdata),
+    .bridge_clk_error(u_jtag_bridge.bridge_clk_error),
+    .bridge_req_valid(bridge_req_valid),
+    .bridge_req_write(bridge_req_write),
+    .bridge_req_addr(bridge_req_addr),
+    .bridge_req_wdata(bridge_req_wdata),
+    .bridge_rsp_valid(bridge_rsp_valid)
+);
+
+bind bdf_lbist_top bdf_xmask_checker #(
+    .NUM_CHAINS   (NUM_CHAINS),
+    .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+    .PRPG_WIDTH   (PRPG_WIDTH)
+) u_xmask_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .rf_static_mask(rf_static_mask),
+    .seq_mode(seq_mode),
+    .seq_dyn_mask(seq_dyn_mask),
+    .seq_mask_seed(seq_mask_seed),
+    .seq_xslice(seq_xslice),
+    .prpg_mask_seed(prpg_mask_seed),
+    .shift_lead_w0(shift_lead_w0),
+    .shift_window_w0(shift_window_w0),
+    .shift_topup_clear(shift_topup_clear),
+    .shift_slice(shift_slice),
+    .shift_slice_first(shift_slice_first),
+    .shift_slice_index(shift_slice_index),
+    .xmask_lfsr(u_xmask.xmask_lfsr_q),
+    .xmask_bits(xmask_bits),
+    .cmp_masked(u_compactor.cmp_masked)
+);

@@ -141,8 +141,8 @@ def expected_check(cfg, params):
         return 4, 0
     for index in range(count):
         sess = cfg.session(index)
-        # Top-up and the re-run are not built, so only BIST passes
-        if sess.mode != 0:
+        # The re-run is not built, so BIST and top-up pass
+        if sess.mode not in (0, 1):
             return 5, index
         if sess.patterns == 0:
             return 6, index
@@ -152,7 +152,7 @@ def expected_check(cfg, params):
         if any(sess.start(d) + sess.count(d) > CAPTURE_SLOTS for d in in_set):
             return 8, index
         seeds_used = 1 if sess.reseed == 0 else ceil_div(sess.patterns, sess.reseed)
-        if sess.seed_base + seeds_used > params.num_seeds:
+        if sess.mode == 0 and sess.seed_base + seeds_used > params.num_seeds:
             return 9, index
         intervals = 1 if sess.checkpoint == 0 else ceil_div(sess.patterns, sess.checkpoint)
         if sess.golden_base + intervals > params.golden_depth:

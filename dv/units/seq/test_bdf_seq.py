@@ -107,9 +107,13 @@ def config_error_cases(params):
         ("se_post zero", replace(base, se_post=0), 4),
         ("global before session", with_session(replace(base, se_post=0), 0, mode=3), 4),
         ("mode 3", with_session(base, 0, mode=3), 5),
-        ("top-up not built", with_session(base, 0, mode=1), 5),
+        ("top-up accepted", with_session(base, 0, mode=1), 0),
         ("re-run not built", with_session(base, 0, mode=2), 5),
-        ("top-up init reports the mode", with_session(base, 0, mode=1, init=100), 5),
+        ("top-up init past 64", with_session(base, 0, mode=1, init=100), 12),
+        ("top-up init of 64", with_session(base, 0, mode=1, init=64), 0),
+        ("top-up ignores the seed table", with_session(base, 0, mode=1, **seeds_over), 0),
+        ("init before X slice", with_session(base, 0, mode=1, init=65, dyn_mask=1,
+                                             xslice=0x8000 | params.max_chain_len), 12),
         ("mode before patterns", with_session(base, 0, mode=3, patterns=0), 5),
         ("no patterns", with_session(base, 0, patterns=0), 6),
         ("patterns before domains", with_session(base, 0, patterns=0, domains=0), 6),
@@ -553,7 +557,8 @@ async def reset_in_session(dut):
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     mission = {"busy": 0, "test_mode": 0, "scan_on": 0, "gates_open": 1, "rst_req": 0,
-               "sess_start": 0, "tp_load": 0, "state": 0, "stop": 0, "evt_done": 0}
+               "sess_start": 0, "tp_load": 0, "state": 0, "stop": 0, "evt_done": 0,
+               "load_first": 0, "interval_end": 0, "reseed_next": 0}
     for name, value in mission.items():
         assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} during reset"
     for _ in range(3):

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Mutant run"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+TABLE = REPO_ROOT / "dv" / "mutants" / "mutants.csv"
+WAIVERS = REPO_ROOT / "dv" / "mutants" / "waivers.csv"
+MAX_WAIVERS = 2
+MAX_JOBS = 4
+
+# Only a failing cocotb test counts as a kill, which includes the cycle watchdogs of the
+# benches and the bound assertions. A build error or a crash outside the tests does not.
+COCOTB_SUITES = "cocotb tests"
+
+
+def read_csv(path):
+    lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def code_of(line):
+    return line.split("//", 1)[0].strip()
+
+
+def locate(lines, row):
+    """Index of the row's line: its drawn line, or else the nearest line with the same text.
+
+    Edits above a drawn line move it without changing it, so the row follows its text. A
+    row whose text is gone, or appears twice at the same distance, has lost its line.
+    """
+    drawn = int(row["line"]) - 1
+    matches = [i for i, line in enumerate(lines) if code_of(line) == row["old"]]
+    if not matches:
+        return None
+    nearest = min(matches, key=lambda i: abs(i - drawn))
+    ties = [i for i in matches if abs(i - drawn) == abs(nearest - drawn)]
+    return nearest if len(ties) == 1 else None
+
+
+def prepare(row, folder):
+    """Copy the sources into folder and apply the row there, False if its line is gone."""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(REPO_ROOT / "rtl", folder / "rtl")
+    shutil.copytree(REPO_ROOT / "dv", folder / "dv",
+                    ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    shutil.copy2(REPO_ROOT / "pytest.ini", folder / "pytest.ini")
+
+    target = folder / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return False
+    line = lines[index]
+    start = line.index(row["old"])
+    lines[index] = line[:start] + row["new"] + line[start + len(row["old"]):]
+    target.write_text("".join(lines))
+    return True
+
+
+def failing_cocotb_tests(build):
+    """Names and messages of the failed cocotb tests in the result files under build."""
+    failures = []
+    for path in sorted(build.rglob("*.xml")):
+        root = ElementTree.parse(path).getroot()
+        if root.get("name") != COCOTB_SUITES:
+            continue
+        for case in root.iter("testcase"):
+            for problem in case.findall("failure") + case.findall("error"):
+                message = (problem.get("message") or "").splitlines()
+                failures.append(f"{case.get('name')}: {message[0] if message else '(no message)'}")
+    return failures
+
+
+def verdict(returncode, report, build):
+    """Result of one pytest run from the cocotb results, the exit code and the JUnit report."""
+    killers = failing_cocotb_tests(build) if build.exists() else []
+    if killers:
+        return "killed", killers[0]
+    if not report.exists():
+        return "error", "no test report"
+    cases = list(ElementTree.parse(report).getroot().iter("testcase"))
+    if not cases:
+        return "error", "no test ran"
+    for case in cases:
+        if case.findall("failure") or case.findall("error"):
+            return "error", f"{case.get('name')} failed outside the tests (build error or crash)"
+    if returncode != 0:
+        return "error", f"pytest exited with {returncode}"
+    return "survived", f"{len(cases)} test runs passed"
+
+
+def run_row(row, root, timeout):
+    folder = root / row["id"]
+    started = time.monotonic()
+    print(f"[mutants] {row['id']} {row['unit']}:{row['line']} against {row['test']}", flush=True)
+    if not prepare(row, folder):
+        print(f"[mutants] {row['id']} line gone", flush=True)
+        return row, "line gone", "old text not found on its line", 0.0
+
+    # Run the row's test on the copy
+    report = folder / "junit.xml"
+    command = [sys.executable, "-m", "pytest", row["test"], "-q", "-p", "no:cacheprovider",
+               f"--junitxml={report}"]
+    environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"),
+                       PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")
+    with (folder / "pytest.log").open("w") as log:
+        process = subprocess.Popen(command, cwd=folder, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            print(f"[mutants] {row['id']} time-out after {timeout} s", flush=True)
+            return row, "time-out", f"no result after {timeout} s", time.monotonic() - started
+    result, detail = verdict(process.returncode, report, folder / "build")
+
+    # Name the bound assertion that stopped the simulator
+    fired = re.search(r"Assertion failed in (\S+?):", (folder / "pytest.log").read_text())
+    if result == "killed" and fired and "shut down the simulation" in detail:
+        detail = f"{detail.split(':', 1)[0]}: assertion {fired.group(1)}"
+    seconds = time.monotonic() - started
+    print(f"[mutants] {row['id']} {result} in {seconds:.0f} s ({detail})", flush=True)
+    return row, result, detail, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ids", nargs="+", help="rows to run, all ci rows by default")
+    parser.add_argument("-j", "--jobs", type=int,
+                        default=min(MAX_JOBS, len(os.sched_getaffinity(0))))
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per row")
+    args = parser.parse_args()
+
+    # Select the rows and read the waivers
+    rows = read_csv(TABLE)
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"[mutants] unknown rows: {', '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in args.ids]
+    else:
+        rows = [row for row in rows if row["status"] == "ci"]
+    if not rows:
+        sys.exit("[mutants] no rows selected")
+    waivers = {entry["id"]: entry["reason"].strip() for entry in read_csv(WAIVERS)} \
+        if WAIVERS.exists() else {}
+    if len(waivers) > MAX_WAIVERS or not all(waivers.values()):
+        sys.exit(f"[mutants] at most {MAX_WAIVERS} waivers, each with a reason")
+
+    # Run the rows in parallel, each in its own folder
+    root = Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve() / "mutants"
+    print(f"[mutants] {len(rows)} rows, {args.jobs} at a time, in {root}", flush=True)
+    started = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, root, args.timeout), rows))
+
+    # Print the summary
+    failed = 0
+    print(f"\n{'id':4} {'unit':18} {'class':8} {'test':13} {'result':16} {'time':>6}  detail")
+    for row, result, detail, seconds in results:
+        if result == "survived" and row["id"] in waivers:
+            result = "survived, waived"
+        elif result != "killed":
+            failed += 1
+        print(f"{row['id']:4} {row['unit']:18} {row['class']:8} {row['test']:13} {result:16} "
+              f"{seconds:5.0f}s  {detail[:70]}")
+    killed = sum(result == "killed" for _, result, _, _ in results)
+    print(f"\n[mutants] {killed} of {len(results)} killed, {failed} failing, "
+          f"{time.monotonic() - started:.0f} s")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

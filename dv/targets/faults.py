@@ -1,0 +1,226 @@
+# Fault coverage of the reference CUT
+
+import argparse
+import multiprocessing
+import os
+import time
+from concurrent.futures import ProcessPoolExecutor, as_completed
+
+import numpy as np
+
+from dv.model import cut_sim, timeline
+from dv.targets import reference as ref
+
+PATTERNS = 8192
+RESEED = 1024
+STUCK_AT_TARGET = 0.90
+TRANSITION_TARGET = 0.75
+FULL_SAMPLE = 8000
+SAMPLE_SEED = 11
+
+# Set in the parent before the workers fork, so they share it
+_shared = {}
+
+
+def log(message):
+    ref.log("faults", message)
+
+
+def _simulate_chunk(program, test_points, sites):
+    fault_sim = _shared["fault_sim"]
+    fault_sim.sites = sites
+    s = ref.session(PATTERNS, RESEED, program, test_points)
+    report = fault_sim.run(_shared["loads"], timeline.capture_slots(s), _shared["masks"],
+                           s.tp_ctrl, s.tp_obs, sample=None, seed=SAMPLE_SEED)
+    return report["fault_site"], report["fault_kind"], report["detected"], \
+        report["stuck_at_by_shift"]
+
+
+def site_sample(all_sites, sample):
+    """Fault sites to simulate, all of them when sample is None or covers them."""
+    if sample is None or sample >= len(all_sites):
+        return np.array(all_sites)
+    rng = np.random.default_rng(SAMPLE_SEED)
+    return np.sort(rng.choice(all_sites, size=sample, replace=False))
+
+
+def estimate(per_site, population):
+    """Mean over sampled sites and its 95% margin, with the finite population correction."""
+    count = len(per_site)
+    mean = float(per_site.mean())
+    if count >= population:
+        return mean, 0.0
+    if count < 2:
+        return mean, float("inf")
+    variance = per_site.var(ddof=1) / count * (1.0 - count / population)
+    return mean, 1.96 * float(np.sqrt(variance))
+
+
+def coverage(fault_site, fault_kind, detected, population):
+    """Stuck-at and transition estimates from per-fault results."""
+    order = np.lexsort((fault_kind, fault_site))
+    kinds = fault_kind[order].reshape(-1, 4)
+    found = detected[order].reshape(-1, 4)
+    if not np.all(kinds == np.arange(4)):
+        raise RuntimeError("fault list does not hold four faults per site")
+    stuck = found[:, :2].mean(axis=1)
+    transition = found[:, 2:].mean(axis=1)
+    return estimate(stuck, population), estimate(transition, population)
+
+
+def measure(sample=FULL_SAMPLE, workers=None, configurations=None, patterns=PATTERNS):
+    """Fault-simulate each (program, test points) configuration and return its figures."""
+    workers = workers or min(8, os.cpu_count() or 1)
+    if configurations is None:
+        configurations = [(program, points) for program in ref.PULSE_PROGRAMS
+                          for points in ref.TEST_POINTS]
+    started = time.time()
+    reference = ref.Reference(batch=256, tag="faults")
+
+    # Build the loads once, they do not depend on the capture program
+    s = ref.session(patterns, RESEED)
+    loads = reference.pattern_loads(s)
+    observed = reference.observed_cells()
+    log(f"{patterns} pattern loads from {len(ref.SEED_TABLE)} seeds, reseed every {RESEED}, "
+        f"chains {reference.masked_chains} masked ({reference.masked_fraction():.2%} of cells)")
+
+    fault_sim = reference.cut.sim.fault_sim()
+    population = len(fault_sim.sites)
+    sites = site_sample(fault_sim.sites, sample)
+    _shared.update(fault_sim=fault_sim, loads=loads,
+                   masks=np.broadcast_to(observed, loads.shape))
+    log(f"{len(sites)} of {population} fault sites ({4 * len(sites)} faults), {workers} workers")
+
+    results = []
+    context = multiprocessing.get_context("fork")
+    with ProcessPoolExecutor(max_workers=workers, mp_context=context) as pool:
+        for program, points in configurations:
+            begun = time.time()
+
+            # One chunk per worker, because every chunk pays for its own good machine
+            chunks = [sites[i::workers] for i in range(workers)]
+            futures = [pool.submit(_simulate_chunk, program, points, chunk)
+                       for chunk in chunks if len(chunk)]
+            parts = []
+            for done, future in enumerate(as_completed(futures), start=1):
+                parts.append(future.result())
+                log(f"{program} program, test points {points}: {done} of {len(futures)} "
+                        f"chunks, {time.time() - begun:.0f} s")
+            fault_site = np.concatenate([part[0] for part in parts])
+            fault_kind = np.concatenate([part[1] for part in parts])
+            detected = np.concatenate([part[2] for part in parts])
+            (stuck, stuck_margin), (transition, transition_margin) = coverage(
+                fault_site, fault_kind, detected, population)
+            result = dict(
+                program=program, test_points=points, slots=ref.slots_text(program),
+                stuck_at=stuck, stuck_at_margin=stuck_margin,
+                transition=transition, transition_margin=transition_margin,
+                stuck_at_by_shift=int(sum(part[3] for part in parts)),
+                sites=len(sites), population=population,
+                masked_fraction=reference.masked_fraction(), seconds=time.time() - begun)
+            log(f"{program} program, test points {points}: stuck-at {stuck:.2%} +- "
+                f"{stuck_margin:.2%}, transition {transition:.2%} +- {transition_margin:.2%}, "
+                f"{result['seconds']:.0f} s")
+            results.append(result)
+    return dict(results=results, patterns=patterns, reseed=RESEED, workers=workers,
+                masked_chains=reference.masked_chains, masked_fraction=reference.masked_fraction(),
+                sites=len(sites), population=population, seconds=time.time() - started)
+
+
+def headline(measurement):
+    for result in measurement["results"]:
+        if (result["program"], result["test_points"]) == (ref.HEADLINE_PROGRAM,
+                                                          ref.HEADLINE_TEST_POINTS):
+            return result
+    return None
+
+
+def target_text(value, margin, target):
+    if value >= target:
+        return "met" if value - margin >= target else "met by the estimate, inside the margin"
+    return "MISSED" if value + margin < target else "MISSED by the estimate, inside the margin"
+
+
+def report(measurement):
+    m = measurement
+    seeds = " ".join(f"{seed:08x}" for seed in ref.SEED_TABLE)
+    if m["sites"] >= m["population"]:
+        sampling = f"all {m['population']} fault sites ({4 * m['population']} faults), no margin"
+    else:
+        sampling = (f"{m['sites']} of {m['population']} fault sites drawn at random (seed "
+                    f"{SAMPLE_SEED}), {4 * m['sites']} faults, margins are 95% intervals over "
+                    f"sites with the finite population correction")
+    lines = [
+        "Reference CUT fault coverage",
+        "",
+        f"Patterns        {m['patterns']} BIST loads of the model, fill off",
+        f"Seed table      {seeds}, reseed every {m['reseed']} patterns",
+        f"Static mask     chains {', '.join(str(c) for c in m['masked_chains'])}, "
+        f"{m['masked_fraction']:.2%} of cells unobserved",
+        f"Fault list      {sampling}",
+        "Transition      launch-on-capture, each pulse after the first captures what the "
+        "pulse before launched",
+        "Shift only      sampled stuck-at faults that only the shift cycle detects",
+        f"Workers         {m['workers']}",
+        "",
+        f"{'Program':<10} {'Slots':<20} {'Test points':<12} {'Stuck-at':<18} "
+        f"{'Transition':<18} {'Masked':<8} {'Shift only':>10} {'Time':>6}",
+    ]
+    for r in m["results"]:
+        lines.append(
+            f"{r['program']:<10} {r['slots']:<20} {r['test_points']:<12} "
+            f"{r['stuck_at']:7.2%} +- {r['stuck_at_margin']:5.2%}  "
+            f"{r['transition']:7.2%} +- {r['transition_margin']:5.2%}  "
+            f"{r['masked_fraction']:6.2%}  {r['stuck_at_by_shift']:>10} {r['seconds']:5.0f} s")
+    main_result = headline(m)
+    lines.append("")
+    if main_result is None:
+        lines.append("Targets         not judged, the headline configuration was not run")
+    else:
+        lines += [
+            f"Headline        {ref.HEADLINE_PROGRAM} program, test points "
+            f"{ref.HEADLINE_TEST_POINTS}",
+            f"Stuck-at        {main_result['stuck_at']:.2%} against {STUCK_AT_TARGET:.0%}: "
+            + target_text(main_result["stuck_at"], main_result["stuck_at_margin"], STUCK_AT_TARGET),
+            f"Transition      {main_result['transition']:.2%} against {TRANSITION_TARGET:.0%}: "
+            + target_text(main_result["transition"], main_result["transition_margin"],
+                          TRANSITION_TARGET),
+        ]
+    lines.append(f"Run time        {m['seconds']:.0f} s")
+    return "\n".join(lines) + "\n"
+
+
+def output_path():
+    return cut_sim.build_dir() / "targets" / "faults.txt"
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Stuck-at and transition coverage of the "
+                                                 "reference CUT after the BIST patterns")
+    parser.add_argument("--sample", type=int, default=FULL_SAMPLE,
+                        help="fault sites to simulate, 0 for all")
+    parser.add_argument("--workers", type=int, default=None)
+    parser.add_argument("--headline-only", action="store_true")
+    args = parser.parse_args(argv)
+
+    configurations = None
+    if args.headline_only:
+        configurations = [(ref.HEADLINE_PROGRAM, ref.HEADLINE_TEST_POINTS)]
+    measurement = measure(args.sample or None, args.workers, configurations)
+    text = report(measurement)
+    path = output_path()
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(text)
+    print(text, end="", flush=True)
+    log(f"written to {path}")
+
+    # Fail the make target on a miss, after the report is out
+    main_result = headline(measurement)
+    if main_result["stuck_at"] < STUCK_AT_TARGET or main_result["transition"] < TRANSITION_TARGET:
+        log("a coverage target is missed")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())

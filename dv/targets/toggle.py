@@ -1,0 +1,229 @@
+# Shift toggle of the reference CUT
+
+import argparse
+import json
+import time
+
+import numpy as np
+
+from dv.common.runner import REPO_ROOT, read_filelist, run_cocotb
+from dv.model import cut_sim, regs
+from dv.targets import reference as ref
+
+PATTERNS = 32
+RESEED = 8
+TOGGLE_TARGET = 0.25
+TARGET_FILL = 4
+FILL_SETTINGS = (0, 1, 2, 3, 4)
+
+# The X sources hold one value, so the X cells capture the same bits in RTL and in kyupy
+X_SRC_VALUE = 0xA5
+
+TOPLEVEL = "bdf_tb_toggle"
+CUT_SOURCES = ["bdf_cut_scan_chains.v", "bdf_cut_alu.v", "bdf_cut_rx_chain.v", "bdf_cut_decim.v",
+               "bdf_cut_chirp_seq.v", "bdf_cut_cpu.v", "bdf_ref_cut.v"]
+
+
+def log(message):
+    ref.log("toggle", message)
+
+
+def chain_toggles(responses, slices):
+    """Cell toggles of one chain over whole loads.
+
+    responses is [loads, l], the chain state before each load (cell 0 first), and slices
+    is [loads, L], the bit entering the head on each shift pulse. Reading the chain from
+    its tail and then the incoming bits gives one stream per load. Cell i holds stream
+    bit l - 1 - i + t after t pulses, so pulse t changes as many cells as there are
+    unequal neighbours among stream bits t to t + l. Neighbour pair k is inside that span
+    for every pulse t from max(0, k - l + 1) to min(k, L - 1).
+    """
+    length = responses.shape[1]
+    shifts = slices.shape[1]
+    stream = np.concatenate([responses[:, ::-1], slices], axis=1)
+    unequal = stream[:, :-1] != stream[:, 1:]
+    k = np.arange(length + shifts - 1)
+    weight = np.minimum(k, shifts - 1) - np.maximum(0, k - length + 1) + 1
+    return int((unequal.astype(np.int64) @ weight).sum())
+
+
+def model_toggles(reference, s):
+    """Shift toggles, shift pulses and signature of one session, from the model and kyupy."""
+    outcome = reference.model.simulate_session(0, reference.globals(), s, reference.cut,
+                                               compare=False, keep_trace=True)
+    trace = outcome.trace
+    model = reference.model
+    loads = s.patterns + 1
+    total = 0
+    for chain, length in enumerate(model.chain_lengths):
+        first = model.offsets[chain]
+
+        # The chains start from zero, because the CUT is held in reset until test entry
+        responses = np.zeros((loads, length), dtype=np.uint8)
+        responses[1:] = trace.captured[:, first:first + length]
+        if (responses == cut_sim.X).any():
+            raise RuntimeError(f"chain {chain} captured X with x_src fixed")
+        total += chain_toggles(responses, trace.load_slices[:, :, chain])
+    return total, loads * model.length, outcome.signatures[0]
+
+
+def plan_runs(reference):
+    """Register writes and model figures of one run per fill setting."""
+    runs = []
+    for fill in FILL_SETTINGS:
+        started = time.time()
+        s = ref.session(PATTERNS, RESEED, fill=fill)
+        toggles, pulses, signature = model_toggles(reference, s)
+        run = reference.globals()
+        run.goldens = [signature]
+        writes = regs.global_writes(run, reference.params) + \
+            regs.session_writes(s, 0, reference.params)
+        runs.append(dict(fill=fill, writes=writes, model_toggles=toggles, model_pulses=pulses,
+                         signature=signature))
+        log(f"model, fill {ref.FILL_NAMES[fill]}: {toggles / (pulses * reference.model.num_cells):.2%} "
+            f"({toggles} toggles over {pulses} pulses), {time.time() - started:.1f} s")
+    return runs
+
+
+def simulate(reference, runs, work):
+    """Run every fill setting in one Verilator simulation and return the counts."""
+    plan_path = work / "toggle_plan.json"
+    results_path = work / "toggle_rtl.json"
+    results_path.unlink(missing_ok=True)
+    period = ref.REFERENCE_PARAMS["MAX_CHAIN_LEN"] * 2 + 16
+    plan = dict(x_src=X_SRC_VALUE, cycle_limit=4 * (PATTERNS + 1) * period + 4096,
+                runs=[dict(fill=r["fill"], writes=r["writes"]) for r in runs])
+    plan_path.write_text(json.dumps(plan))
+
+    sources, includes, _ = read_filelist("rtl/bdf_lbist.f")
+    sources += read_filelist("rtl/bdf_lbist_sva.f")[0]
+    sources += [REPO_ROOT / "dv" / "cut" / name for name in CUT_SOURCES]
+    sources.append(REPO_ROOT / "dv" / "targets" / "bdf_tb_toggle.v")
+    includes.append(REPO_ROOT / "dv" / "cut")
+    parameters = dict(ref.REFERENCE_PARAMS, NUM_CELLS=reference.model.num_cells)
+    run_cocotb(TOPLEVEL, sources, "dv.targets.toggle_tests", includes=includes,
+               parameters=parameters, build_name=TOPLEVEL,
+               plusargs=[f"+bdf_toggle_plan={plan_path}", f"+bdf_toggle_results={results_path}"])
+    if not results_path.exists():
+        raise RuntimeError("the simulation wrote no toggle results")
+    return json.loads(results_path.read_text())
+
+
+def measure():
+    """Toggle figures of every fill setting, from RTL and from the model."""
+    started = time.time()
+    reference = ref.Reference(x_src=X_SRC_VALUE, batch=64, tag="toggle")
+    runs = plan_runs(reference)
+    work = cut_sim.build_dir() / "targets"
+    work.mkdir(parents=True, exist_ok=True)
+    log(f"simulating {len(runs)} runs of {PATTERNS} patterns in Verilator")
+    begun = time.time()
+    counted = simulate(reference, runs, work)
+    simulation_seconds = time.time() - begun
+    if len(counted) != len(runs):
+        raise RuntimeError(f"the simulation finished {len(counted)} of {len(runs)} runs")
+
+    cells = reference.model.num_cells
+    rows = []
+    for run, rtl in zip(runs, counted):
+        record = regs.ResultRecord.from_words(rtl["record"])
+        rows.append(dict(
+            fill=run["fill"], name=ref.FILL_NAMES[run["fill"]],
+            rtl=rtl["toggles"] / (cells * rtl["pulses"]) if rtl["pulses"] else float("nan"),
+            model=run["model_toggles"] / (cells * run["model_pulses"]),
+            rtl_toggles=rtl["toggles"], model_toggles=run["model_toggles"],
+            rtl_pulses=rtl["pulses"], model_pulses=run["model_pulses"],
+            bad_pulses=rtl["bad_pulses"],
+            signature=record.last_signature, model_signature=run["signature"],
+            failed=bool(rtl["sticky"] & regs.STICKY_FAIL), ran=record.ran))
+    return dict(rows=rows, cells=cells, patterns=PATTERNS, reseed=RESEED,
+                masked_fraction=reference.masked_fraction(), masked_chains=reference.masked_chains,
+                simulation_seconds=simulation_seconds, seconds=time.time() - started)
+
+
+def target_row(measurement):
+    return next(row for row in measurement["rows"] if row["fill"] == TARGET_FILL)
+
+
+def problems(measurement):
+    """Ways in which a run disagrees with the model or cannot be counted."""
+    found = []
+    for row in measurement["rows"]:
+        name = f"fill {row['name']}"
+        if row["rtl_pulses"] != row["model_pulses"]:
+            found.append(f"{name}: {row['rtl_pulses']} shift pulses counted, "
+                         f"{row['model_pulses']} expected")
+        if row["bad_pulses"]:
+            found.append(f"{name}: {row['bad_pulses']} shift pulses with the scan enables apart")
+        if row["rtl_toggles"] != row["model_toggles"]:
+            found.append(f"{name}: {row['rtl_toggles']} toggles in RTL, {row['model_toggles']} "
+                         f"in the model ({row['rtl']:.3%} against {row['model']:.3%})")
+        if row["signature"] != row["model_signature"] or row["failed"] or not row["ran"]:
+            found.append(f"{name}: signature {row['signature']:#010x} against model "
+                         f"{row['model_signature']:#010x}, fail {row['failed']}, ran {row['ran']}")
+    return found
+
+
+def report(measurement):
+    m = measurement
+    program = ref.HEADLINE_PROGRAM
+    lines = [
+        "Reference CUT shift toggle",
+        "",
+        f"Sessions        {m['patterns']} patterns each ({m['patterns'] + 1} loads), reseed every "
+        f"{m['reseed']}, {program} program {ref.slots_text(program)}, test points "
+        f"{ref.HEADLINE_TEST_POINTS}, DIV 2",
+        f"Counted         cells that change on every shift pulse of every load and unload, "
+        f"over {m['cells']} cells",
+        f"Static mask     chains {', '.join(str(c) for c in m['masked_chains'])}, "
+        f"{m['masked_fraction']:.2%} of cells (shifted and counted as usual)",
+        f"X sources       held at {X_SRC_VALUE:#04x} in RTL and in the model",
+        "",
+        f"{'Fill':<8} {'RTL':>8} {'Model':>8} {'RTL count':>10} {'Model count':>12} "
+        f"{'Pulses':>7} {'Signature':>10}",
+    ]
+    for row in m["rows"]:
+        signature = "match" if row["signature"] == row["model_signature"] and not row["failed"] \
+            else "DIFFER"
+        lines.append(f"{row['name']:<8} {row['rtl']:8.3%} {row['model']:8.3%} "
+                     f"{row['rtl_toggles']:>10} {row['model_toggles']:>12} {row['rtl_pulses']:>7} "
+                     f"{signature:>10}")
+    target = target_row(m)
+    verdict = "met" if target["rtl"] <= TOGGLE_TARGET else "MISSED"
+    found = problems(m)
+    lines += [
+        "",
+        f"Target          {target['rtl']:.2%} at fill {target['name']} against at most "
+        f"{TOGGLE_TARGET:.0%}: {verdict}",
+        "Cross-check     " + ("RTL and model counts are equal, signatures match" if not found
+                                 else "FINDINGS"),
+    ]
+    lines += [f"                {problem}" for problem in found]
+    lines.append(f"Run time        {m['seconds']:.0f} s, of which {m['simulation_seconds']:.0f} s "
+                 f"Verilator build and simulation")
+    return "\n".join(lines) + "\n"
+
+
+def output_path():
+    return cut_sim.build_dir() / "targets" / "toggle.txt"
+
+
+def main(argv=None):
+    argparse.ArgumentParser(description="Shift toggle of the reference CUT at every fill "
+                                        "setting, in RTL simulation and in the model").parse_args(argv)
+    measurement = measure()
+    text = report(measurement)
+    path = output_path()
+    path.write_text(text)
+    print(text, end="", flush=True)
+    log(f"written to {path}")
+
+    # Fail the make target on a miss or a finding, after the report is out
+    if target_row(measurement)["rtl"] > TOGGLE_TARGET or problems(measurement):
+        log("the toggle target is missed or the RTL disagrees with the model")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())

@@ -1,0 +1,150 @@
+// Bridge, clk half
+
+module bdf_jtag_bridge_clk (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        bridge_tck_req,
+    input  wire        bridge_tck_write,
+    input  wire [15:0] bridge_tck_addr,
+    input  wire [31:0] bridge_tck_wdata,
+    input  wire        tap_reset_async,
+    input  wire        bridge_rsp_valid,
+    input  wire [31:0] bridge_rsp_rdata,
+    input  wire        bridge_rsp_error,
+    output wire        bridge_req_valid,
+    output wire        bridge_req_write,
+    output wire [15:0] bridge_req_addr,
+    output wire [31:0] bridge_req_wdata,
+    output wire        bridge_clk_ack,
+    output wire [31:0] bridge_clk_rdata,
+    output wire        bridge_clk_error,
+    output wire        tap_reset_level
+);
+
+  localparam [1:0] BRIDGE_SETTLE = 2'd0;
+  localparam [1:0] BRIDGE_IDLE = 2'd1;
+  localparam [1:0] BRIDGE_ACCESS = 2'd2;
+  localparam [1:0] BRIDGE_ACK = 2'd3;
+
+  // Edges after reset before the synchronized request is valid
+  localparam [1:0] SETTLE_EDGES = 2'd2;
+
+  reg  [ 1:0] bridge_state_q;
+  reg  [ 1:0] bridge_state_next;
+  reg  [ 1:0] bridge_settle_q;
+  reg         bridge_valid_q;
+  reg         bridge_ack_q;
+  reg         bridge_write_q;
+  reg  [15:0] bridge_addr_q;
+  reg  [31:0] bridge_wdata_q;
+  reg  [31:0] bridge_rdata_q;
+  reg         bridge_error_q;
+
+  wire        bridge_req_sync;
+
+  bdf_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .data_in(bridge_tck_req),
+      .data_out(bridge_req_sync)
+  );
+
+  wire bridge_settled = bridge_settle_q == SETTLE_EDGES;
+
+  // Run the four-phase handshake toward the TCK half
+  always @(*) begin
+    bridge_state_next = bridge_state_q;
+    case (bridge_state_q)
+      BRIDGE_SETTLE: begin
+        if (bridge_settled) begin
+          bridge_state_next = bridge_req_sync ? BRIDGE_ACK : BRIDGE_IDLE;
+        end
+      end
+      BRIDGE_IDLE: begin
+        if (bridge_req_sync) begin
+          bridge_state_next = BRIDGE_ACCESS;
+        end
+      end
+      BRIDGE_ACCESS: begin
+        if (bridge_rsp_valid) begin
+          bridge_state_next = bridge_req_sync ? BRIDGE_ACK : BRIDGE_IDLE;
+        end
+      end
+      default: begin
+        if (!bridge_req_sync) begin
+          bridge_state_next = BRIDGE_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_state_q  <= BRIDGE_SETTLE;
+      bridge_settle_q <= 2'd0;
+      bridge_valid_q  <= 1'b0;
+      bridge_ack_q    <= 1'b0;
+    end else begin
+      bridge_state_q <= bridge_state_next;
+      bridge_valid_q <= bridge_state_next == BRIDGE_ACCESS;
+      bridge_ack_q   <= bridge_state_next == BRIDGE_ACK;
+      if (!bridge_settled) begin
+        bridge_settle_q <= bridge_settle_q + 2'd1;
+      end
+    end
+  end
+
+  // Take the request data, stable while the request is high
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_write_q <= 1'b0;
+      bridge_addr_q  <= 16'd0;
+      bridge_wdata_q <= 32'd0;
+    end else if (bridge_state_q == BRIDGE_IDLE && bridge_req_sync) begin
+      bridge_write_q <= bridge_tck_write;
+      bridge_addr_q  <= bridge_tck_addr;
+      bridge_wdata_q <= bridge_tck_wdata;
+    end
+  end
+
+  // Hold the answer while acknowledging. A request left over from before the reset gets an error.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_rdata_q <= 32'd0;
+      bridge_error_q <= 1'b0;
+    end else if (bridge_state_q == BRIDGE_SETTLE && bridge_settled) begin
+      bridge_rdata_q <= 32'd0;
+      bridge_error_q <= 1'b1;
+    end else if (bridge_state_q == BRIDGE_ACCESS && bridge_rsp_valid) begin
+      bridge_rdata_q <= bridge_rsp_rdata;
+      bridge_error_q <= bridge_rsp_error;
+    end
+  end
+
+  // Catch the TAP reset level, even a pulse shorter than a clk period. The flop has no
+  // rst_n because its set is its only state and it clears itself at the first clk edge
+  // after the set is released. Its output can go metastable at that edge, so the
+  // sequencer's two-flop synchronizer must be its only reader.
+  reg tap_reset_catch_q;
+
+  always @(posedge clk or posedge tap_reset_async) begin
+    if (tap_reset_async) begin
+      tap_reset_catch_q <= 1'b1;
+    end else begin
+      tap_reset_catch_q <= 1'b0;
+    end
+  end
+
+  assign bridge_req_valid = bridge_valid_q;
+  assign bridge_req_write = bridge_write_q;
+  assign bridge_req_addr  = bridge_addr_q;
+  assign bridge_req_wdata = bridge_wdata_q;
+  assign bridge_clk_ack   = bridge_ack_q;
+  assign bridge_clk_rdata = bridge_rdata_q;
+  assign bridge_clk_error = bridge_error_q;
+  assign tap_reset_level  = tap_reset_catch_q;
+
+endmodule
