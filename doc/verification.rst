@@ -51,6 +51,8 @@ Test suites
      - top level with the sweep CUT, listed below
    * - ``dv/targets``
      - fault coverage and toggle rate on the reference CUT
+   * - ``dv/model/test_encoding.py``
+     - first-solve encoding of random top-up cubes, solved cubes decompressed by the model
 
 Top-level tests
 ---------------
@@ -84,6 +86,20 @@ Top-level tests
      - ``rst_n`` during a load, then an APB access in the first cycle after release
    * - ``CpuInCutTest``
      - with ``CPU_IN_CUT`` set, APB answers fixed values in test mode and irq stays low
+   * - ``DynamicMaskTest``
+     - the sweep CUT's X cell masked through a listed slice and a solved mask seed, and the model flags the X when the seed or the list is wrong
+   * - ``TopUpTest``
+     - top-up sessions with solved channel words at DIV 2, 4 and 8 and several INIT values, every care bit on ``cut_si``, ``chan_strobe`` edges, pattern period, goldens with per-pattern mask seeds
+   * - ``TapInstructionTest``, ``IjtagNetworkTest``
+     - IDCODE after both TAP resets, BYPASS, Capture-IR, SIB open and close, data register length
+   * - ``BridgeReadTest``, ``BridgeWriteTest``
+     - every register window through the bridge against APB, refused writes, segment order
+   * - ``TapStartTest``
+     - a START through the bridge marks the run, a TAP reset aborts only a TAP-started run
+   * - ``CollisionTest``
+     - APB and bridge in the same cycle, golden reads against the prefetch, ABORT through the bridge
+   * - ``BridgeResetTest``
+     - ``trst_n`` and ``rst_n`` in the middle of bridge accesses, then an access after each
    * - ``BuildSmokeTest``
      - one checked run on the large build and on the sweep points (one chain of two cells, unequal chains with an X cell, 512 chains, 4,096-cell chains, 8 domains, 16-bit and 64-bit registers)
 
@@ -115,7 +131,7 @@ Corner cases
    * - abort during capture
      - ``AbortTest`` and ``dv/units/seq``
    * - TAP reset in mid-session
-     - ``dv/units/seq`` for the rule; the port-level test waits for the TAP
+     - ``TapStartTest`` and ``dv/units/seq``
    * - a single chain of two cells
      - ``BuildSmokeTest`` on the two-cell build
    * - all chains masked
@@ -126,9 +142,6 @@ Corner cases
 Not verified yet
 ================
 
-The TAP, the 1687 network and the bridge, the decompressor and top-up sessions, dynamic
-X masking with the X slice list, and the diagnostic re-run are not built, so their tests
-are not written. Their cases from the design review (the TAP-state decoding glitch, the
-X slice list in top-up sessions, INIT inside the window, the encoding run) are part of
-this plan and will be added with those units. Coverage, formal proofs and the layout run
-are not part of ``make ci`` yet.
+The diagnostic re-run with raw unload is not built, so its tests are not written.
+Coverage of lines and branches, formal proofs and the layout run are not part of
+``make ci`` yet.

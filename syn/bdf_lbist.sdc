@@ -8,7 +8,7 @@ create_clock -name tck -period $tck_period [get_ports tck]
 
 # Gated domain clocks leave through the clock gates
 set domain 0
-foreach_in_collection port [get_ports {cut_clk[*]}] {
+foreach port [get_ports {cut_clk[*]}] {
   create_generated_clock -name cut_clk_$domain -source [get_ports clk] -divide_by 1 $port
   incr domain
 }

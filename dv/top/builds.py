@@ -70,6 +70,10 @@ BUILDS = {
         Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1),
         Build("unequal", "rtl/bdf_lbist_small.f", cut_unequal=1, cut_x_cell=1),
         Build("large", "rtl/bdf_lbist_large.f", build_args=SPLIT_ARGS, single_run=True),
+        Build("reference", "rtl/bdf_lbist.f", dict(
+            NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4, PRPG_WIDTH=32,
+            MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32, NUM_TP_CTRL=16,
+            NUM_TP_OBS=16)),
         sweep("two_cells", NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=16,
               NUM_TP_CTRL=0, NUM_TP_OBS=0),

@@ -12,18 +12,22 @@ from dv.top.builds import BUILDS, TOPLEVEL
 TEST_MODULE = "dv.top.top_tests"
 
 # Tests of one build share its Verilator model and run one after another. The large
-# build comes first because it takes longest.
+# build comes first because it takes longest, and the reference build follows because
+# its CUT takes longer to compile than the small builds.
 GROUPS = {
     "large": ("large", ["BuildSmokeTest"]),
+    "reference_topup": ("reference", ["TopUpTest"]),
     "small_registers": ("small", ["RegisterAccessTest", "RegisterLockTest"]),
     "small_runs": ("small", ["BistRunTest", "FillStreamTest", "ReseedCheckpointTest",
                              "StaticMaskTest"]),
     "small_timing": ("small", ["TimingTest"]),
     "small_abort": ("small", ["AbortTest", "TimeoutTest", "ConfigErrorTest"]),
     "small_reset": ("small", ["HandshakeTest", "MidSessionResetTest"]),
+    "small_topup": ("small", ["TopUpTest"]),
     "small_cpu": ("small_cpu", ["CpuInCutTest"]),
     "unequal": ("unequal", ["BuildSmokeTest"]),
     "unequal_masking": ("unequal", ["DynamicMaskTest"]),
+    "unequal_topup": ("unequal", ["TopUpTest"]),
     "two_cells": ("two_cells", ["BuildSmokeTest"]),
     "long_chains": ("long_chains", ["BuildSmokeTest"]),
     "wide": ("wide", ["BuildSmokeTest"]),

@@ -3,6 +3,7 @@
 import os
 import random
 import zlib
+from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
@@ -136,6 +137,13 @@ class BdfTest(uvm_test):
                       tp_obs=self.tp_value("NUM_TP_OBS"))
         values.update(fields)
         return Session(**values)
+
+    def x_position(self):
+        """(chain, unload slice) of the X cell of the sweep CUT."""
+        sweep = self.cut_model.sweep
+        chain = int(sweep.cell_chain[sweep.x_index])
+        cell = int(sweep.cell_position[sweep.x_index])
+        return chain, solver.unload_slice_of_cell(chain, cell, sweep.chain_lengths)
 
     def with_goldens(self, run, sessions):
         run.goldens = self.model.goldens_for(run, sessions, self.cut_model)
@@ -669,13 +677,6 @@ class StaticMaskTest(BdfTest):
 class DynamicMaskTest(BdfTest):
     """The X cell masked through the X slice list and a solved mask seed, static mask clear."""
 
-    def x_position(self):
-        """(chain, unload slice) of the X cell of the sweep CUT."""
-        sweep = self.cut_model.sweep
-        chain = int(sweep.cell_chain[sweep.x_index])
-        cell = int(sweep.cell_position[sweep.x_index])
-        return chain, solver.unload_slice_of_cell(chain, cell, sweep.chain_lengths)
-
     def check_mask(self, result, sessions, mask_solver, static_mask):
         """Masked chains in the model trace against sel(c, t) from the solver's matrices."""
         C, L = self.params["NUM_CHAINS"], self.params["MAX_CHAIN_LEN"]
@@ -763,6 +764,291 @@ class DynamicMaskTest(BdfTest):
                             f"{label}: the model flags {error}, expected chain {x_chain} slice "
                             f"{x_slice}")
                 self.progress(f"{label}: {error}")
+
+
+# Top-up sessions
+
+
+@dataclass
+class TopUpCase:
+    """A top-up session with the cube and solution behind each of its patterns."""
+
+    session: Session
+    cubes: list = field(default_factory=list)
+    solutions: list = field(default_factory=list)
+    x_cells: list = field(default_factory=list)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class TopUpTest(BdfTest):
+    """Solved random cubes through the channels at every DIV, and per-pattern masks of the X cell."""
+
+    CARE_BITS = 96
+    SOLVE_ATTEMPTS = 8
+    OVERHEAD_TARGET = 4
+    REFERENCE_RING = dict(PRPG_WIDTH=32, NUM_CHANNELS=4)
+
+    # Pulse programs of two and four capture slots
+    TWO_SLOTS = dict(pulse_count=[2, 1] + [1] * 6, pulse_start=[0, 1] + [0] * 6)
+    FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
+
+    def build_phase(self):
+        super().build_phase()
+        self.chain_params = {**self.params, **self.cut_model.model_params()}
+        self.chain_lengths = [int(length) for length in self.chain_params["chain_lengths"]]
+        self.np_rng = np.random.default_rng(self.rng.getrandbits(32))
+        self.solvers = {}
+        self.overhead_rows = []
+
+    async def scenario(self):
+        if self.build.cut_x_cell:
+            await self.x_mask_runs()
+        else:
+            await self.div_runs()
+            self.write_overhead()
+
+    # Cubes and channel words
+
+    def init_eff(self, init):
+        return timeline.init_eff(init, self.params["PRPG_WIDTH"], self.params["NUM_CHANNELS"])
+
+    def topup_solver(self, init):
+        key = self.init_eff(init)
+        if key not in self.solvers:
+            self.solvers[key] = solver.TopUpSolver(self.chain_params, init)
+        return self.solvers[key]
+
+    def random_cube(self, count):
+        """Care bits (chain, cell, value) on distinct cells."""
+        cells = {}
+        while len(cells) < count:
+            chain = int(self.np_rng.integers(self.params["NUM_CHAINS"]))
+            cell = int(self.np_rng.integers(self.chain_lengths[chain]))
+            cells[(chain, cell)] = int(self.np_rng.integers(2))
+        return [(chain, cell, value) for (chain, cell), value in cells.items()]
+
+    def solve_pattern(self, topup, x_cells, xslices):
+        for _ in range(self.SOLVE_ATTEMPTS):
+            cube = self.random_cube(self.CARE_BITS)
+            try:
+                return cube, topup.solve(care_cells=cube, x_cells=x_cells, xslices=xslices,
+                                         rng=self.np_rng)
+            except solver.Unsolvable as error:
+                self.progress(f"cube refused, drawing another: {error}")
+        raise AssertionError(f"{self.SOLVE_ATTEMPTS} random cubes in a row did not solve")
+
+    def topup_case(self, patterns, init=0, x_cells=(), **fields):
+        """A top-up session of solved random cubes, with random words for the filler load."""
+        values = dict(mode=regs.MODE_TOPUP, patterns=patterns, init=init, checkpoint=1,
+                      dynamic_masking=1)
+        values.update(fields)
+        case = TopUpCase(self.session(**values), x_cells=list(x_cells))
+        topup = self.topup_solver(init)
+        for _ in range(patterns):
+            cube, solution = self.solve_pattern(topup, case.x_cells,
+                                                case.session.valid_xslices())
+            case.cubes.append(cube)
+            case.solutions.append(solution)
+        filler = [self.rng.getrandbits(self.params["NUM_CHANNELS"]) for _ in range(topup.num_words)]
+        case.session.channel_words = [solution.words for solution in case.solutions] + [filler]
+        return case
+
+    # Runs
+
+    async def run_topup(self, run, entries, label):
+        """Run BIST sessions and top-up cases with the channel driver armed, then check them."""
+        sessions = [entry.session if isinstance(entry, TopUpCase) else entry for entry in entries]
+        cases = {index: entry for index, entry in enumerate(entries) if isinstance(entry, TopUpCase)}
+        self.with_goldens(run, sessions)
+        result = self.model.run(run, sessions, self.cut_model)
+        self.check_model(run, result, cases, label)
+
+        # Queue every load's words and start
+        loads = [words for index in sorted(cases) for words in cases[index].session.channel_words]
+        await self.program(run, sessions)
+        channels = self.env.channels
+        channels.arm(loads)
+        start_edge = await self.start()
+        self.progress(f"{label}: started at edge {start_edge} with "
+                      f"{sum(len(words) for words in loads)} channel words queued")
+        await self.wait_idle(self.run_cycles(run, sessions))
+        channels.disarm()
+        plan = self.plan(run, sessions, result, start_edge)
+        report = await self.finish(plan, label)
+
+        # Check the words taken, the care bits and the pattern periods
+        self.expect(not channels.pending and not channels.extra,
+                    f"{label}: {channels.pending} channel words left over and "
+                    f"{len(channels.extra)} strobes without a word (first at {channels.extra[:3]})")
+        self.expect(not result.sticky & regs.STICKY_FAIL, f"{label}: the model expects a failure")
+        care_bits = self.check_care_bits(run, report, cases, label)
+        self.check_periods(run, report, sessions, label)
+        self.progress(f"{label}: {len(channels.taken)} channel words taken, "
+                      f"{report.strobes_checked} strobe cycles and {care_bits} care bits compared")
+        return result, report
+
+    def check_model(self, run, result, cases, label):
+        """Care bits, mask seeds and mask effect in the model against the solver."""
+        offsets = np.concatenate([[0], np.cumsum(self.chain_lengths)[:-1]])
+        for index, case in cases.items():
+            outcome = result.sessions[index]
+            trace = outcome.trace
+            for pattern, (cube, solution) in enumerate(zip(case.cubes, case.solutions)):
+                wrong = [(chain, cell) for chain, cell, value in cube
+                         if trace.loaded_states[pattern, offsets[chain] + cell] != value]
+                self.expect(not wrong, f"{label}, session {index}, pattern {pattern}: the model "
+                            f"loads care bits {wrong[:4]} wrong")
+                self.expect(int(trace.mask_seeds[pattern + 1]) == solution.mask_seed,
+                            f"{label}, session {index}, pattern {pattern}: model mask seed "
+                            f"{int(trace.mask_seeds[pattern + 1]):#x}, solver "
+                            f"{solution.mask_seed:#x}")
+            masked = int(trace.unload_masks[1:].sum())
+            self.progress(f"{label}, session {index}: {masked} chain slices masked over "
+                          f"{case.session.patterns} unloads")
+
+            # Expect the signatures to depend on the per-pattern masks
+            if not case.session.dynamic_masking:
+                continue
+            unmasked = Session(**{**vars(case.session), "dynamic_masking": 0})
+            try:
+                signatures = self.model.simulate_session(index, run, unmasked, self.cut_model,
+                                                         compare=False, keep_trace=False).signatures
+                self.expect(signatures != outcome.signatures,
+                            f"{label}, session {index}: the signatures do not change without "
+                            "the per-pattern masks")
+            except XInMisrError as error:
+                self.expect(bool(case.x_cells), f"{label}, session {index}: unexpected {error}")
+                self.expect((error.chain, error.slice_index) in case.x_cells,
+                            f"{label}, session {index}: without masks the model flags {error}")
+
+    def check_care_bits(self, run, report, cases, label):
+        """Every care bit of every cube on cut_si in the slice that its cell takes."""
+        si_log = self.env.cut["cut_si"]
+        length, div = self.params["MAX_CHAIN_LEN"], regs.DIV_VALUES[run.div_sel]
+        checked = wrong = 0
+        for index, case in cases.items():
+            anchor = report.anchors[index] if index < len(report.anchors) else None
+            if not self.expect(anchor is not None, f"{label}, session {index}: no first pulse"):
+                continue
+            line = timeline.LoadTimeline.for_session(run, case.session, self.params)
+            for pattern, cube in enumerate(case.cubes):
+                origin = anchor + pattern * line.period
+                for chain, cell, value in cube:
+                    t = length - 1 - cell
+                    observed = (si_log.before_edge(origin + t * div) >> chain) & 1
+                    checked += 1
+                    if observed != value:
+                        wrong += 1
+                        if wrong <= 8:
+                            self.fail(f"{label}, session {index}, pattern {pattern}: chain "
+                                      f"{chain} cell {cell} (slice {t}) loaded {observed}, "
+                                      f"care bit {value}")
+        self.expect(not wrong, f"{label}: {wrong} of {checked} care bits wrong on cut_si")
+        return checked
+
+    def check_periods(self, run, report, sessions, label):
+        """Pattern period of each top-up session against L * DIV + WN."""
+        p = self.params
+        div = regs.DIV_VALUES[run.div_sel]
+        for index, session in enumerate(sessions):
+            if session.mode != regs.MODE_TOPUP:
+                continue
+            nslot = max(session.pulse_start[d] + session.pulse_count[d]
+                        for d in session.domain_list())
+            init = session.init or -(-p["PRPG_WIDTH"] // p["NUM_CHANNELS"])
+            window = max(run.se_pre + nslot + max(run.se_post, div // 2), init)
+            period = p["MAX_CHAIN_LEN"] * div + window
+            observed = report.periods.get(index)
+            self.expect(observed == [period], f"{label}, session {index}: periods {observed}, "
+                        f"expected {period} (WN {window}, INIT_eff {init})")
+            if not session.init:
+                self.overhead_rows.append((div, init, window, observed))
+
+    # Scenarios
+
+    async def div_runs(self):
+        """DIV 2, 4 and 8 with default and explicit INIT, after a BIST session at DIV 4."""
+        L = self.params["MAX_CHAIN_LEN"]
+        runs = [
+            (0, [self.topup_case(3, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=6, checkpoint=0, fill=3, xslices=[5, L // 2],
+                                 golden_base=3, **self.TWO_SLOTS)]),
+            (1, [self.session(patterns=2, checkpoint=1),
+                 self.topup_case(3, checkpoint=2, golden_base=2, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=40, golden_base=4, **self.TWO_SLOTS)]),
+            (2, [self.topup_case(2, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=3, golden_base=2, **self.TWO_SLOTS)]),
+        ]
+        for div_sel, entries in runs:
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            run = Globals(sessions=len(entries), seeds=self.random_seeds(), div_sel=div_sel,
+                          irq_en=regs.STICKY_DONE | regs.STICKY_FAIL)
+            kinds = [f"INIT {entry.session.init or 'default'}" if isinstance(entry, TopUpCase)
+                     else "BIST" for entry in entries]
+            await self.run_topup(run, entries,
+                                 f"DIV {regs.DIV_VALUES[div_sel]}, {', '.join(kinds)}")
+
+    async def x_mask_runs(self):
+        """The X cell masked by solved per-pattern seeds, in a listed slice and outside the list."""
+        L = self.params["MAX_CHAIN_LEN"]
+        x_cell = self.x_position()
+        self.progress(f"X cell in chain {x_cell[0]}, unload slice {x_cell[1]}")
+        listed = [x_cell[1], 9, L // 2]
+        unlisted = [t for t in (5, L - 2) if t != x_cell[1]]
+        entries = [
+            self.topup_case(3, x_cells=[x_cell], xslices=listed),
+            self.topup_case(3, init=20, x_cells=[x_cell], xslices=unlisted, checkpoint=0,
+                            golden_base=3, **self.FOUR_SLOTS),
+        ]
+        run = Globals(sessions=2, seeds=self.random_seeds(), static_mask=0,
+                      irq_en=regs.STICKY_DONE | regs.STICKY_FAIL)
+        await self.run_topup(run, entries, "X cell under per-pattern masks")
+
+        # Expect the model to flag the X when the listed seeds meet an unlisted slice
+        session = Session(**{**vars(entries[0].session), "xslices": unlisted})
+        try:
+            self.model.simulate_session(0, run, session, self.cut_model, compare=False)
+            self.fail("words solved for a listed X slice still mask the X outside the list")
+        except XInMisrError as error:
+            self.expect((error.chain, error.slice_index) == x_cell,
+                        f"the model flags {error}, expected the X cell {x_cell}")
+            self.progress(f"X slice not listed: {error}")
+
+    # Measurement
+
+    def write_overhead(self):
+        p = self.params
+        reference = all(p[name] == value for name, value in self.REFERENCE_RING.items())
+        title = f"Top-up sessions on the {self.build.name} build"
+        lines = [title, "-" * len(title), "",
+                 f"{p['NUM_CHAINS']} chains of {p['MAX_CHAIN_LEN']} cells, {p['NUM_CHANNELS']} "
+                 f"channels, PRPG_WIDTH {p['PRPG_WIDTH']}, default INIT, SE_PRE and SE_POST 1, "
+                 "two pulses per domain in slots 0 to 3.", "",
+                 ".. list-table::", "   :header-rows: 1", "",
+                 "   * - DIV", "     - INIT_eff", "     - WN (cycles)", "     - Period (cycles)",
+                 "     - Overhead (shift cycles)", "     - Target", "     - Result"]
+        rows = sorted({(div, init, window, tuple(periods or ()))
+                       for div, init, window, periods in self.overhead_rows})
+        for div, init, window, periods in rows:
+            period = periods[0] if len(periods) == 1 else None
+            overhead = None if period is None else \
+                (period - p["MAX_CHAIN_LEN"] * div) / div
+            verdict = "pass" if overhead is not None and overhead <= self.OVERHEAD_TARGET \
+                else "over"
+            cells = [div, init, window, period if period else list(periods),
+                     f"{overhead:.2f}" if overhead is not None else "-",
+                     f"at most {self.OVERHEAD_TARGET}", verdict]
+            lines += [f"   * - {cells[0]}"] + [f"     - {cell}" for cell in cells[1:]]
+            if reference:
+                self.expect(verdict == "pass", f"top-up at DIV {div}: pattern overhead "
+                            f"{overhead} shift cycles is over the target of {self.OVERHEAD_TARGET}")
+        if not reference:
+            lines += ["", f"The target is set for the reference configuration (PRPG_WIDTH "
+                      f"{self.REFERENCE_RING['PRPG_WIDTH']}, {self.REFERENCE_RING['NUM_CHANNELS']} "
+                      "channels). On this build the window is at least INIT_eff cycles, so the "
+                      "overhead is over the target wherever INIT_eff exceeds 4 x DIV."]
+        path = write_measurements(f"topup_{self.build.name}", lines)
+        self.progress(f"wrote {path}")
 
 
 # Abort, timeout and handshake

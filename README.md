@@ -43,6 +43,9 @@ parameter, and the block ships as a large and a small build.
   a run is busy except the 32-bit ABORT key, keyed START, sticky status with interrupt,
   a golden-signature RAM arbitrated cycle by cycle, and an option for a CPU that sits
   inside the CUT.
+- IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG instruction, an IEEE 1687 network of
+  seven SIBs that reaches every register window, and a bridge to the register file
+  through a four-phase handshake. A TAP reset aborts a run started through the TAP.
 - Session sequencer: configuration check before test entry, sessions in order,
   pattern, reseed and checkpoint counters, abort and timeout at pattern boundaries, and
   the exit through the reset handshake.
@@ -53,8 +56,12 @@ parameter, and the block ships as a large and a small build.
   through latch-based clock gates.
 - Ring-generator PRPG at any width from 16 to 64 with a generated phase shifter, seed
   table with reseeding, and low-toggle fill at hold settings 1/2, 3/4, 7/8 and 15/16.
-- Static X masking, odd-weight space compactor, MISR at any width from 16 to 64,
-  interval signatures, on-chip golden compare and per-session result records.
+- Top-up sessions: the continuous-flow decompressor fills the ring from the tester
+  channels during the capture window and injects one channel word per shift period.
+- X masking by a static chain list and by a mask LFSR with its own phase shifter,
+  enabled in listed X slices (and by the LFSR in top-up sessions).
+- Odd-weight space compactor, MISR at any width from 16 to 64, interval signatures,
+  on-chip golden compare and per-session result records.
 - Test-point enables per session.
 
 ## Using it
@@ -81,15 +88,47 @@ kyupy 0.0.6 needs Python 3.12 or newer, so the script uses Python 3.12.
 
 ## Measured results
 
-Not measured yet.
+Figures for the reference configuration (64 chains of up to 128 cells, 4 channels, 32-bit
+PRPG and MISR) with the reference CUT, unless the row says otherwise.
+
+| Figure | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| Stuck-at coverage, 8,192 BIST patterns | at least 90% | 93.6% +- 0.5% | `make faults` |
+| Transition coverage, 8,192 BIST patterns | at least 75% | 69.7% +- 0.9% (missed) | `make faults` |
+| Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
+| Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
+| Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
+| Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 49.0% / 26.3% / 14.4% / 8.3% / 4.9% | `make toggle` |
+| Worst setup slack at 64 MHz, slow corner, before placement, large / small build | no negative slack | SYNTH_FIGURES | `make synth` |
+
+The coverage figures come from a random sample of 8,000 of the 166,973 fault sites
+with 95% intervals, on three domains with three aligned capture pulses and every test
+point enabled, the three chains that hold X cells being masked (4.7% of cells). The
+other capture programs that `make faults` reports give lower transition coverage.
 
 ## Known issues
 
-- The TAP, the 1687 network and the bridge are not built. `tdo_en` is held low and the
-  bridge port of the register file is idle.
-- The decompressor (top-up sessions), dynamic X masking and the diagnostic re-run with
-  raw unload are not built. START refuses modes 1 and 2 with configuration error 5, and
-  `chan_out` is held low.
+- Transition coverage of the reference CUT is 69.7%, below the 75% target, after two
+  attempts (staggered and aligned two-pulse programs, then three aligned pulses). The
+  masked chains and the rarely changing configuration registers of the CUT cost most
+  of the difference. `dv/targets/test_targets.py::test_transition_coverage` records the
+  miss as an expected failure.
+- At low-toggle hold 1/2 the mean toggle is 26.3%, above the 25% figure. Hold 3/4, 7/8
+  and 15/16 meet it.
+- In top-up sessions of the small build (2 channels, 32-bit ring) the default INIT of
+  16 cycles makes the capture window 16 cycles, so the pattern overhead at DIV 2 is 8
+  shift cycles, over the 4-cycle figure (`make test`, `TopUpTest`). The reference
+  configuration meets it (4.00, 2.00 and 1.12 shift cycles at DIV 2, 4 and 8).
+- The diagnostic re-run with raw unload through the chain bypass is not built. START
+  refuses mode 2 with configuration error 5, and `chan_out` is held low.
 - Verilator is a two-state simulator, so the bound check that no X reaches the MISR
   cannot fire in Verilator runs. X sources in the CUT fixtures are driven with random
-  values instead, so an unmasked X cell changes the signature.
+  values instead, so an unmasked X cell changes the signature that the model predicts.
+- The TAP loads its instruction register, SIBs and segments at the rising edge of `tck`
+  that leaves Update-IR or Update-DR, not at the falling edge inside the Update state as
+  IEEE 1149.1 describes. A tester that follows the standard state sequence sees no
+  difference.
+- Only synthesis has been timed. The layout flow (`make pnr`), gate-level simulation
+  and equivalence checking have not been run, and the large build's golden RAM input
+  shows a hold violation of 0.14 ns before clock-tree synthesis.
+- Line and branch coverage, formal proofs and their make targets are not set up yet.
