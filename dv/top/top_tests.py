@@ -1411,11 +1411,18 @@ class BuildSmokeTest(BdfTest):
         sessions = [self.session(domains=domains, patterns=patterns, checkpoint=checkpoint,
                                  pulse_count=pulse_count, pulse_start=pulse_start,
                                  fill=2 if p["NUM_SEEDS"] > 1 else 0)]
+
+        # Follow with a second session on every domain where the tables have room
+        intervals = patterns if checkpoint else 1
+        if p["NUM_SESSIONS"] >= 2 and 2 * intervals <= p["GOLDEN_DEPTH"]:
+            sessions.append(self.session(patterns=patterns, checkpoint=checkpoint,
+                                         golden_base=intervals,
+                                         seed_base=min(1, p["NUM_SEEDS"] - 1)))
         static_mask = 0
         if self.build.cut_x_cell:
             static_mask = 1 << (p["NUM_CHAINS"] - 1)
-        run = Globals(sessions=1, seeds=self.random_seeds(), static_mask=static_mask,
-                      irq_en=regs.STICKY_DONE)
+        run = Globals(sessions=len(sessions), seeds=self.random_seeds(),
+                      static_mask=static_mask, irq_en=regs.STICKY_DONE)
         self.with_goldens(run, sessions)
         await self.run_and_check(run, sessions, f"{self.build.name} run")
 

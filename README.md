@@ -99,7 +99,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
 | Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 49.0% / 26.3% / 14.4% / 8.3% / 4.9% | `make toggle` |
-| Worst setup slack at 64 MHz, slow corner, before placement, large / small build | no negative slack | SYNTH_FIGURES | `make synth` |
+| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +5.15 ns / +5.33 ns | `make synth` |
+| Standard cells after synthesis, large / small build | none | 128,154 (and one SRAM macro) / 39,615 | `make synth` |
 
 The coverage figures come from a random sample of 8,000 of the 166,973 fault sites
 with 95% intervals, on three domains with three aligned capture pulses and every test
