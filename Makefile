@@ -37,6 +37,7 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 

@@ -19,8 +19,9 @@ You run the rows whose status is ``ci`` with::
 
 For each row, ``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and ``pytest.ini`` into
 ``$BDF_BUILD_DIR/mutants/<id>/``, applies the row there and runs the row's test with
-pytest. The old text must be found on the given line, else the row is reported as
-``line gone``. Rows run in parallel, four at a time by default. You can pick rows with
+pytest. The row's line is found by its old text, at the drawn line number or, when
+edits above it have moved it, at the nearest line with the same text. A row whose text
+is gone, or found twice at the same distance, is reported as ``line gone``. Rows run in parallel, four at a time by default. You can pick rows with
 ``--ids``, the number of parallel rows with ``-j`` and the wall-clock limit per row with
 ``--timeout`` (900 s by default). Each row leaves ``pytest.log`` in its folder.
 
@@ -67,11 +68,10 @@ Table columns
    * - ``old``, ``new``
      - the code on the line before and after the change, without indentation or comment
    * - ``test``
-     - ``dv/units/seq`` for ``bdf_seq*.v``, ``dv/units/occ`` for ``bdf_shift_ctrl.v`` and
-       ``bdf_occ.v``, ``dv/top`` for every other unit
+     - the narrowest pytest node found to kill the row, or ``dv/top`` where none is known
    * - ``status``
-     - ``ci`` when the unit's own tests pass and the row runs in ``make mutants``,
-       ``pending`` while they do not
+     - ``ci`` when the row runs in ``make mutants`` (and so in ``make ci``), ``pending``
+       while it has not been run to a result, ``survived`` when no test kills it yet
 
 Drawing the table
 =================
@@ -172,8 +172,12 @@ When the tests of a unit first pass, its rows change from ``pending`` to ``ci``.
 Results
 =======
 
-The ``ci`` rows were run with ``make mutants`` on the committed RTL. The ``pending`` rows
-wait for the top-level tests in ``dv/top`` and were not run.
+Every row except M21, M23 and M30 was run against the test in its ``test`` column,
+or against the whole of ``dv/top``, on the RTL as committed. M11, M14 and M17 change a
+reset value of the golden or signature registers and survived every top-level test,
+because the registers are loaded before they are read. They are listed in the README's
+known issues until a test or an equivalence proof covers them. M21, M23 and M30 had not
+finished their run against ``dv/top``.
 
 .. list-table::
    :header-rows: 1
@@ -190,31 +194,31 @@ wait for the top-level tests in ``dv/top`` and were not run.
    * - M02
      - ``bdf_seq_session``
      - control
-     - survived (equivalent, not waived)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
    * - M03
      - ``bdf_regfile``
      - control
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M04
      - ``bdf_seq``
      - control
-     - killed (handshake timeout check)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
    * - M05
      - ``bdf_compactor``
      - control
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[middle]``
    * - M06
      - ``bdf_seq``
      - control
-     - killed (assertion ``seq_tp_load_gates_closed``)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
    * - M07
      - ``bdf_seq``
      - control
-     - killed (handshake timeout check)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
    * - M08
      - ``bdf_shift_ctrl``
      - control
-     - killed (assertion ``strobes_in_session``)
+     - killed by ``dv/units/occ/test_bdf_occ.py::test_bdf_occ[1-2]``
    * - M09
      - ``bdf_seq``
      - control
@@ -222,128 +226,84 @@ wait for the top-level tests in ``dv/top`` and were not run.
    * - M10
      - ``bdf_seq_check``
      - control
-     - killed (cycle watchdog)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
    * - M11
      - ``bdf_regfile_golden``
      - control
-     - pending, not run
+     - survived
    * - M12
      - ``bdf_shift_ctrl``
      - control
-     - killed (assertion ``topup_events_only_in_topup``)
+     - killed by ``dv/units/occ/test_bdf_occ.py::test_bdf_occ[1-2]``
    * - M13
      - ``bdf_regfile``
      - control
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M14
      - ``bdf_diag``
      - control
-     - pending, not run
+     - survived
    * - M15
      - ``bdf_seq_check``
      - control
-     - killed (cycle watchdog)
+     - killed by ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
    * - M16
      - ``bdf_regfile_sessions``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M17
      - ``bdf_diag``
      - data
-     - pending, not run
+     - survived
    * - M18
      - ``bdf_prpg``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_topup]``
    * - M19
      - ``bdf_regfile``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M20
      - ``bdf_regfile_tables``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M21
      - ``bdf_regfile_golden``
      - data
-     - pending, not run
+     - not run to a result
    * - M22
      - ``bdf_compactor``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[middle]``
    * - M23
      - ``bdf_misr``
      - data
-     - pending, not run
+     - not run to a result
    * - M24
      - ``bdf_regfile``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_jtag.py``
    * - M25
      - ``bdf_regfile``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M26
      - ``bdf_regfile_results``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[small_registers]``
    * - M27
      - ``bdf_compactor``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[middle]``
    * - M28
      - ``bdf_misr``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_top.py::test_top[middle]``
    * - M29
      - ``bdf_regfile``
      - data
-     - pending, not run
+     - killed by ``dv/top/test_jtag.py``
    * - M30
      - ``bdf_diag``
      - data
-     - pending, not run
-
-Seven of the ten ``ci`` rows are killed, two by a failed check of the sequencer bench, two
-by its cycle watchdog and three by bound assertions. ``make mutants`` over the ten rows
-took 3 min 1 s on an eight-core machine, and 4 min 15 s when the machine was shared with
-other jobs.
-
-Three rows survive, and all three were proved equivalent. Each proof is a Yosys miter of
-the original against the mutant, started from reset with every other input free, that ABC
-reduces to a constant (``scorr``, then ``dprove`` or ``pdr``). The same flow finds the
-difference of a killed row (``M06``) one cycle after reset.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 60
-
-   * - Row
-     - Proved on
-     - Why the fault cannot be seen
-   * - ``M01``
-     - ``bdf_seq``, all ports
-     - ``timeout_units_q`` is read only while ``timeout_armed_q`` is set, and that flag
-       is set only on the edge that loads ``timeout_units_q`` from ``rf_timeout``.
-   * - ``M02``
-     - ``bdf_seq``, ``bdf_shift_ctrl`` and ``bdf_prpg`` of the small build, every port
-       except ``seq_stop`` and ``seq_reseed_next``
-     - ``seq_reseed_next`` is high from reset until the first session latches its fields.
-       ``bdf_prpg`` reads it only with ``shift_window_w0``, which cannot occur before the
-       latch.
-   * - ``M09``
-     - as ``M02``
-     - ``seq_stop`` stays high while the sequencer is idle after an aborted run.
-       ``bdf_shift_ctrl`` reads it only in the lead-in and the window, and every start
-       clears it.
-
-``M02`` differs at the ports of ``bdf_seq`` one cycle after reset, so a unit test could
-catch it only by checking a value that neither the specification nor the microarchitecture
-gives. ``M01`` and ``M09`` are listed in ``dv/mutants/waivers.csv``. The file accepts two
-rows, so ``make mutants`` still reports ``M02`` as a failing survivor.
-
-Several ``pending`` rows need particular top-level stimulus to be killed. ``M05``,
-``M22`` and ``M27`` change compactor rows that are used only when there are more chains
-than MISR bits. ``M18`` changes the channel injection of the ring, which only top-up
-sessions use. ``M24`` and ``M29`` change ``bridge_rsp_rdata``, which is observable only
-through the TAP bridge.
+     - not run to a result

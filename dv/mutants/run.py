@@ -102,17 +102,18 @@ def verdict(returncode, report, build):
     return "survived", f"{len(cases)} test runs passed"
 
 
-def run_row(row, root, timeout):
+def run_row(row, root, timeout, test=None):
     folder = root / row["id"]
+    test = test or row["test"]
     started = time.monotonic()
-    print(f"[mutants] {row['id']} {row['unit']}:{row['line']} against {row['test']}", flush=True)
+    print(f"[mutants] {row['id']} {row['unit']}:{row['line']} against {test}", flush=True)
     if not prepare(row, folder):
         print(f"[mutants] {row['id']} line gone", flush=True)
         return row, "line gone", "old text not found on its line", 0.0
 
     # Run the row's test on the copy
     report = folder / "junit.xml"
-    command = [sys.executable, "-m", "pytest", row["test"], "-q", "-p", "no:cacheprovider",
+    command = [sys.executable, "-m", "pytest", test, "-q", "-p", "no:cacheprovider",
                f"--junitxml={report}"]
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"),
                        PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")
@@ -143,6 +144,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int,
                         default=min(MAX_JOBS, len(os.sched_getaffinity(0))))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per row")
+    parser.add_argument("--test", help="pytest node to run instead of the rows' own tests")
     args = parser.parse_args()
 
     # Select the rows and read the waivers
@@ -166,18 +168,20 @@ def main():
     print(f"[mutants] {len(rows)} rows, {args.jobs} at a time, in {root}", flush=True)
     started = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, root, args.timeout), rows))
+        results = list(pool.map(lambda row: run_row(row, root, args.timeout, args.test), rows))
 
     # Print the summary
     failed = 0
-    print(f"\n{'id':4} {'unit':18} {'class':8} {'test':13} {'result':16} {'time':>6}  detail")
-    for row, result, detail, seconds in results:
+    tests = [args.test or row["test"] for row, _, _, _ in results]
+    width = max(len(test) for test in tests)
+    print(f"\n{'id':4} {'unit':20} {'class':8} {'test':{width}} {'result':16} {'time':>6}  detail")
+    for (row, result, detail, seconds), test in zip(results, tests):
         if result == "survived" and row["id"] in waivers:
             result = "survived, waived"
         elif result != "killed":
             failed += 1
-        print(f"{row['id']:4} {row['unit']:18} {row['class']:8} {row['test']:13} {result:16} "
-              f"{seconds:5.0f}s  {detail[:70]}")
+        print(f"{row['id']:4} {row['unit']:20} {row['class']:8} {test:{width}} {result:16} "
+              f"{seconds:5.0f}s  {detail[:90]}")
     killed = sum(result == "killed" for _, result, _, _ in results)
     print(f"\n[mutants] {killed} of {len(results)} killed, {failed} failing, "
           f"{time.monotonic() - started:.0f} s")

@@ -82,8 +82,8 @@ the units divide the work. `sw/bdf_lbist_regs.h` is the register header for soft
 ## Build and test
 
 Run `bash .ci/run`. It creates `.venv` with the pinned Python packages of
-`dv/requirements.txt` and runs `make ci`, which is `make lint`, `make elab` and
-`make test`. Verilator, slang, Yosys, Icarus Verilog and Verible must be on `PATH`.
+`dv/requirements.txt` and runs `make ci`, which is `make lint`, `make elab`,
+`make test` and `make mutants` (the deliberate test bugs of `doc/mutants.rst`). Verilator, slang, Yosys, Icarus Verilog and Verible must be on `PATH`.
 kyupy 0.0.6 needs Python 3.12 or newer, so the script uses Python 3.12.
 
 ## Measured results
@@ -133,3 +133,8 @@ other capture programs that `make faults` reports give lower transition coverage
   and equivalence checking have not been run, and the large build's golden RAM input
   shows a hold violation of 0.14 ns before clock-tree synthesis.
 - Line and branch coverage, formal proofs and their make targets are not set up yet.
+- Of the 30 mutants, 22 are killed and run in `make mutants`, and two are waived as
+  proved equivalent. M11, M14 and M17 (reset values of the golden and signature
+  registers) survive every test, and M21, M23 and M30 have not been run to a result.
+- The reference CUT's toggle harness (`dv/targets/bdf_tb_toggle.v`) repeats most of the
+  top-level harness (`dv/top/bdf_tb_top.v`).
