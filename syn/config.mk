@@ -55,6 +55,13 @@ export ADDITIONAL_GDS = $(BDF_SRAM)/gds/$(BDF_MACRO).gds
 # The slang front end blackboxes Liberty cells only when ADDITIONAL_LIBS is set.
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
+# Global routing
+# The platform's script derates every routing layer by only 5%, which left Metal2
+# with more wire than the detailed router could place without spacing violations.
+# The flow's own rule derates Metal2 to Metal5 by ROUTING_LAYER_ADJUSTMENT instead.
+export FASTROUTE_TCL =
+export ROUTING_LAYER_ADJUSTMENT ?= 0.5
+
 # Corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
