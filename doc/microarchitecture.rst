@@ -190,4 +190,7 @@ no reset and loads only when a request is raised, so it is stable for as long as
 answer (data 0, error set), because the ``tck`` half can already have seen the
 acknowledge and will read them. ``bridge_link_rst_n`` releases only while every register
 it resets has its reset value at its input, apart from the acknowledge synchronizer,
-which settles within its two stages.
+which settles within its two stages. A runt pulse on ``bridge_link_rst_n`` can still
+leave each of these registers at either value. The ``clk`` half therefore treats the
+unused state encoding 3 as the acknowledge state when the request is high and as idle
+when it is low, so every combination returns to idle without a reset.

@@ -73,10 +73,11 @@ module bdf_jtag_bridge_clk (
           bridge_state_next = BRIDGE_ACK;
         end
       end
+      // Send the unused encoding to the acknowledge as well. A runt pulse on
+      // bridge_link_rst_n can leave the state there, and holding it would never raise the
+      // acknowledge.
       default: begin
-        if (!bridge_req_sync) begin
-          bridge_state_next = BRIDGE_IDLE;
-        end
+        bridge_state_next = bridge_req_sync ? BRIDGE_ACK : BRIDGE_IDLE;
       end
     endcase
   end
