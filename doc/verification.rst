@@ -498,7 +498,8 @@ single proofs by name, for example ``python3 dv/formal/run.py lock``.
 Register values that the sequencer would latch (the pulse program, DIV, ``SE_PRE`` and
 the session fields) are flops in the wrappers that have no reset and hold their value,
 so every proof holds for every legal value they can start with. The wrappers hold ``rst_n`` low in the
-first cycle only, except the bridge proof, where both resets are free.
+first cycle only, except the bridge proofs. Both resets are free in ``bridge_once``,
+``bridge_access`` and ``bridge_answer``, and held high from the start in ``bridge_settle``.
 
 .. list-table::
    :header-rows: 1
@@ -571,6 +572,14 @@ first cycle only, except the bridge proof, where both resets are free.
      - The answer that completes a request is the register file's answer to that request,
        or the error answer after an ``rst_n`` reset during the request or within three
        ``clk`` edges of its release.
+     - ``abc pdr``, multiclock
+     - unbounded
+   * - ``bridge_settle``
+     - ``bdf_jtag_bridge`` and its halves; segments free
+     - From any value of every bridge flop, with no new request and a register file that
+       answers within 8 ``clk`` edges, the request, both synchronizers, the ``clk`` half's
+       state and acknowledge and ``bridge_req_valid`` are at their reset values after 21
+       rounds and stay there.
      - ``abc pdr``, multiclock
      - unbounded
 
@@ -652,6 +661,10 @@ passed in 1 s, 30 s and 168 s on two jobs (limits 120 s, 120 s and 300 s), and
 and 2 s. The other proofs were not run again.
 ``dv/formal/run.py --faults -j 1`` on the tree before the bridge fixes caught F01 to
 F10 and the re-run fault F13 in 2 min 48 s.
+With the partial-reset fix, ``dv/formal/run.py -j 1 bridge_once bridge_access
+bridge_answer bridge_settle`` passed in 1 s, 36 s, 60 s and 3 s, and
+``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four bridge faults in 1 s,
+7 s, 2 s and 1 s.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
@@ -666,6 +679,28 @@ them, because ``abc pdr`` was still undecided after 6 minutes with full words. T
 bridge moves words without looking at their bits and the register file model inverts
 them, so four free bits still show an answer that belongs to another request, and a real
 answer never reads as the error answer (data 0).
+
+``bridge_settle`` has its own wrapper. It starts without a reset, from any value of every
+flop of the bridge and of the register file model's answer, which covers whatever a runt
+pulse on ``bridge_link_rst_n`` can leave. Both resets stay high, the segment status and
+the TAP reset level are free, and the wrapper assumes that ``bridge_start`` stays low.
+Time is counted in rounds. A round ends at a rising edge of ``clk`` that follows a rising
+edge of ``tck`` of the same round, and a ``tck`` edge at the same instant as a ``clk``
+edge counts as the later one. A round therefore holds at least one edge of each clock and
+lasts at most one ``tck`` period plus one ``clk`` period, at any ratio.
+
+The bound is 13 + A rounds when the register file answers at the A-th ``clk`` edge after
+``bridge_req_valid`` rises. The slowest start is a request that is high with every other
+handshake flop idle. A ``tck`` change reaches the ``clk`` half in the same round, but a
+``clk`` change reaches the ``tck`` half two rounds later at worst, because a ``tck`` edge
+at the instant that ends a round still samples the old value. The request reaches the
+access in round 3, the answer in round 3 + A and the acknowledge in round 4 + A. The
+acknowledge passes its synchronizer in round 7 + A and drops the request in round 8 + A,
+the ``clk`` half is idle in round 10 + A, and the acknowledge synchronizer is clear in
+round 13 + A. The proof uses A = 8, so 21 rounds, which is at most 1.64 µs at the
+nominal clocks. Run once with other values, it passed at 13 + A rounds and failed at
+12 + A rounds for A = 1, 2, 4 and 8, so the bound is exact. Whether the register file
+always answers within 8 edges is not proved here.
 
 Each property is also a concurrent assertion in a bound checker of
 ``rtl/bdf_lbist_sva.f``, so it runs in every top-level simulation:
@@ -702,6 +737,8 @@ Each property is also a concurrent assertion in a bound checker of
        carries the fields of the request that the ``tck`` half holds
    * - ``bridge_answer``
      - ``bdf_bridge_checker``: ``bridge_answer_own``
+   * - ``bridge_settle``
+     - none, because a simulation never starts the handshake from arbitrary values
 
 The checker numbers the requests as the ``tck`` half raises them, in place of the
 wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
@@ -728,6 +765,10 @@ change to them must be carried into the wrappers and the bind file:
    * - ``bridge_access``, ``bridge_answer``
      - ``bdf_jtag_bridge``: ``bridge_tck_req``, ``bridge_tck_write``, ``bridge_tck_addr``,
        ``bridge_tck_wdata``
+   * - ``bridge_settle``
+     - ``bdf_jtag_bridge_tck``: ``bridge_start``, ``bridge_req_q``, ``u_ack_sync``;
+       ``bdf_jtag_bridge_clk``: ``u_req_sync``, ``bridge_state_q``, ``bridge_ack_q``;
+       ``bdf_sync``: ``sync_meta_q``, ``sync_data_q``
 
 Deliberate faults
 -----------------
@@ -798,6 +839,11 @@ for any of them.
      - ``mask_misr``
      - ``bdf_compactor`` updates the MISR without checking for a re-run session
      - FAIL, MISR moves in a re-run session
+   * - F14
+     - ``bridge_settle``
+     - ``bdf_jtag_bridge_clk`` holds the unused state while the request is high, as it did
+       before the partial-reset fix
+     - FAIL, request high and no acknowledge after 21 rounds
 
 Known issues
 ------------

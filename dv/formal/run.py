@@ -43,6 +43,7 @@ PROOFS = [
     Proof("mask_misr", "mask_misr.sby", "", 60),
     Proof("bridge_once", "bridge.sby", "once", 120),
     Proof("bridge_access", "bridge.sby", "access", 120),
+    Proof("bridge_settle", "bridge.sby", "settle", 60),
 ]
 
 
