@@ -261,6 +261,19 @@ held stable while the request is high) and the TAP reset level described under A
 The handshake is cleared only while ``trst_n`` and ``rst_n`` are both low, so you must
 assert both together at power-up. Either reset alone leaves it to finish its four phases.
 
+The handshake reset is the OR of two asynchronous resets, so a very short overlap of the
+two gives it a runt pulse. Whenever ``rst_n`` and ``trst_n`` are both low, you must keep
+them both low together for at least two ``clk`` periods and two ``tck`` periods, whichever
+is longer (125 ns at the nominal clocks). Inside the block ``rst_n`` stays asserted until
+the second rising edge of ``clk`` after its release, so for this rule it counts as low
+until then, and you must not assert ``trst_n`` in that time unless you keep it low for the
+same minimum pulse.
+
+If the rule is broken, the handshake can be only partly reset. The access in flight may
+then be performed again, or be dropped and end with the answer of an earlier access. The
+bridge never hangs: once both resets are high and both clocks run, the handshake returns to
+idle by itself, and later requests behave normally.
+
 ``rst_n`` resets every register of the clk side, including all configuration, results
 and status. Its effect on the outputs is immediate, and lasts while it is low:
 
