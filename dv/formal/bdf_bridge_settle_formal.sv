@@ -2,6 +2,8 @@
 
 module bdf_bridge_settle_formal #(
     parameter integer ANSWER_EDGES  = 8,
+    // A raised request with the rest idle is the slowest start, and a clk change can take
+    // two rounds to reach a tck flop
     parameter integer SETTLE_ROUNDS = ANSWER_EDGES + 13
 ) (
     input logic       clk,
