@@ -266,8 +266,8 @@ two gives it a runt pulse. Whenever ``rst_n`` and ``trst_n`` are both low, you m
 them both low together for at least two ``clk`` periods and two ``tck`` periods, whichever
 is longer (125 ns at the nominal clocks). Inside the block ``rst_n`` stays asserted until
 the second rising edge of ``clk`` after its release, so for this rule it counts as low
-until then, and you must not assert ``trst_n`` in that time unless you keep it low for the
-same minimum pulse.
+until then. You must therefore not assert ``trst_n`` between the release of ``rst_n`` and
+that edge, because the overlap would end at the edge however long ``trst_n`` stays low.
 
 If the rule is broken, the handshake can be only partly reset. The access in flight may
 then be performed again, or be dropped and end with the answer of an earlier access. The
