@@ -263,16 +263,16 @@ assert both together at power-up. Either reset alone leaves it to finish its fou
 
 The handshake reset is the OR of two asynchronous resets, so a very short overlap of the
 two gives it a runt pulse. Whenever ``rst_n`` and ``trst_n`` are both low, you must keep
-them both low together for at least two ``clk`` periods and two ``tck`` periods, whichever
-is longer (125 ns at the nominal clocks). Inside the block ``rst_n`` stays asserted until
+them both low together for at least one ``clk`` period and one ``tck`` period, whichever
+is longer (62.5 ns at the nominal clocks). Inside the block ``rst_n`` stays asserted until
 the second rising edge of ``clk`` after its release, so for this rule it counts as low
 until then. You must therefore not assert ``trst_n`` between the release of ``rst_n`` and
 that edge, because the overlap would end at the edge however long ``trst_n`` stays low.
 
 If the rule is broken, the handshake can be only partly reset. The access in flight may
 then be performed again, or be dropped and end with the answer of an earlier access. The
-bridge never hangs: once both resets are high and both clocks run, the handshake returns to
-idle by itself, and later requests behave normally.
+bridge never hangs. Once both resets are high and both clocks run, the handshake returns
+to idle by itself, and later requests behave normally.
 
 ``rst_n`` resets every register of the clk side, including all configuration, results
 and status. Its effect on the outputs is immediate, and lasts while it is low:
