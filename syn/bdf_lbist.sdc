@@ -7,11 +7,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 
 # Gated domain clocks leave through the clock gates
-# Name them by index, because get_ports does not return the bits in order.
+# Name them by index, because get_ports does not return the bits in order. Their source
+# latency follows the combinational path from clk through each gate, and never the
+# enable latch, whose transparent phase would otherwise pass clk on as a clock edge.
 set domains [llength [get_ports {cut_clk[*]}]]
 for {set domain 0} {$domain < $domains} {incr domain} {
   create_generated_clock -name cut_clk_$domain -source [get_ports clk] -divide_by 1 \
-    [get_ports "cut_clk\[$domain\]"]
+    -combinational [get_ports "cut_clk\[$domain\]"]
 }
 
 # The TAP side meets the clk side only through two-flop synchronizers
@@ -38,15 +40,35 @@ set_input_delay -clock clk -min $in_min [get_ports {chan_in[*]}]
 set_output_delay -clock clk -max $out_max [get_ports {chan_out[*] chan_strobe}]
 set_output_delay -clock clk -min $out_min [get_ports {chan_out[*] chan_strobe}]
 
-# CUT scan ports
-# cut_si and cut_so move half a shift period away from every shift pulse, which is a
-# single clk cycle at DIV = 2, so they are timed as ordinary single-cycle paths. The
-# output delay covers the CUT clock tree insertion plus the scan cell setup.
+# CUT side budget
+# Routing and scan cell setup take up to 0.30 of a period, with no credit for the CUT
+# clock tree. That tree delays the scan cell clock by up to 0.15 of a period after the
+# cut_clk port, and the scan cell holds for 0.05 after it. The scan cells launch cut_so
+# 0.05 to 0.30 of a period after the cut_clk port edge, as for the other inputs.
+set cut_out_max [expr {0.30 * $clk_period}]
+set cut_out_min [expr {-0.20 * $clk_period}]
+
+# CUT scan ports, launched and captured by the domain clocks
+# A chain may belong to any domain, so the shared ports are timed against every one.
+set cut_shared [get_ports {cut_si[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
+for {set domain 0} {$domain < $domains} {incr domain} {
+  set cut_clock [get_clocks cut_clk_$domain]
+  set cut_enable [get_ports "cut_se\[$domain\]"]
+  set_output_delay -clock $cut_clock -max $cut_out_max -add_delay $cut_shared
+  set_output_delay -clock $cut_clock -min $cut_out_min -add_delay $cut_shared
+  set_output_delay -clock $cut_clock -max $cut_out_max $cut_enable
+  set_output_delay -clock $cut_clock -min $cut_out_min $cut_enable
+  set_input_delay -clock $cut_clock -max $in_max -add_delay [get_ports {cut_so[*]}]
+  set_input_delay -clock $cut_clock -min $in_min -add_delay [get_ports {cut_so[*]}]
+}
+
+# Hold the CUT outputs against the pulse one cycle earlier
+# Every CUT output changes only at a clk edge without a pulse of its domains, at least a
+# cycle after the last one (cut_si half a shift period after a shift pulse, cut_se after
+# the last shift or capture pulse, the test enables while the clocks are stopped), so
+# the same-edge hold check would describe a race that cannot occur.
 set cut_outputs [get_ports {cut_si[*] cut_se[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
-set_output_delay -clock clk -max $out_max $cut_outputs
-set_output_delay -clock clk -min $out_min $cut_outputs
-set_input_delay -clock clk -max $in_max [get_ports {cut_so[*]}]
-set_input_delay -clock clk -min $in_min [get_ports {cut_so[*]}]
+set_multicycle_path -hold 1 -to $cut_outputs
 
 # JTAG, launched and captured on tck
 # The instruction register, the SIBs and the segments load on the falling edge of tck,

@@ -8,6 +8,7 @@ from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
 CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5}
+CUT_CLOCKS = "cut_clk"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 PATH_FIELDS = ("slack", "startpoint", "endpoint")
@@ -25,7 +26,7 @@ STAGES = {
 # Ports that carry no input or output delay, each with its reason
 UNTIMED_PORTS = [
     (r"clk|tck", "clock source, timed through its clock tree"),
-    (r"cut_clk\[\d+\]", "generated clock of a CUT domain, timed through its clock tree"),
+    (r"cut_clk\[\d+\]", "generated clock of a CUT domain, the reference edge of every CUT port delay"),
     (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
 ]
 
@@ -165,7 +166,7 @@ def summarize(sections, delays, build, expected_macros):
     problems = []
     required = ["clocks", "cells", "area", "route", "ports", "end"]
     required += [f"{check} {clock} {corner}" for check in CHECKS for corner in CORNERS
-                 for clock in (*CLOCK_PERIODS, "all")]
+                 for clock in (*CLOCK_PERIODS, CUT_CLOCKS, "all")]
     missing = [name for name in required if name not in sections]
     if missing:
         return [f"report section missing: {name}" for name in missing]
@@ -179,6 +180,16 @@ def summarize(sections, delays, build, expected_macros):
             problems.append(f"clock {clock} is not defined")
         elif abs(periods[clock] - period) > 1e-6:
             problems.append(f"clock {clock} has period {periods[clock]} ns, {period} ns required")
+
+    # Require the CUT domain clocks as generated clocks
+    # OpenSTA gives a generated clock no period property, so the period is not compared.
+    kinds = {key: value.split()[-1] for key, value in sections["clocks"]}
+    domain_clocks = [name for name in kinds if re.fullmatch(CUT_CLOCKS + r"_\d+", name)]
+    if not domain_clocks:
+        problems.append(f"no {CUT_CLOCKS} domain clock is defined")
+    for clock in domain_clocks:
+        if kinds[clock] != "generated":
+            problems.append(f"clock {clock} is not a generated clock")
 
     # Print size
     cells = read_table(sections["cells"], ("standard", "buffer", "physical", "macro"), "cells")
@@ -210,7 +221,7 @@ def summarize(sections, delays, build, expected_macros):
     # Print the worst path of each check
     for check in CHECKS:
         for corner in CORNERS:
-            for clock in (*CLOCK_PERIODS, "all"):
+            for clock in (*CLOCK_PERIODS, CUT_CLOCKS, "all"):
                 name = f"{check} {clock} {corner}"
                 path = read_path(sections[name], name)
                 if path is None:

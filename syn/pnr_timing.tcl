@@ -102,20 +102,30 @@ foreach name [lrange $unrouted 0 19] {
 }
 
 # Worst path per clock and corner
+# The cut_clk group holds the paths captured by every CUT domain clock.
 foreach {check delay} {setup max hold min} {
   foreach corner $::env(CORNERS) {
-    foreach clock {clk tck} {
+    foreach clock {clk tck cut_clk} {
       puts "pnr_timing: $check, $clock, $corner corner"
       puts $summary "SECTION $check $clock $corner"
-      set paths [find_timing_paths -path_group $clock -path_delay $delay -corner $corner \
-        -group_path_count 1 -sort_by_slack]
+      set pattern [expr { $clock eq "cut_clk" ? "cut_clk_*" : $clock }]
+      set groups {}
+      foreach group_clock [get_clocks -quiet $pattern] {
+        lappend groups [get_name $group_clock]
+      }
+      set paths {}
+      if { [llength $groups] > 0 } {
+        set paths [find_timing_paths -path_group $groups -path_delay $delay -corner $corner \
+          -group_path_count 1 -sort_by_slack]
+      }
+      set paths [lrange $paths 0 0]
       puts $summary "paths [llength $paths]"
       if { [llength $paths] > 0 } {
         set path_end [lindex $paths 0]
         puts $summary [format "slack %.3f" [get_property $path_end slack]]
         puts $summary "startpoint [get_full_name [get_property $path_end startpoint]]"
         puts $summary "endpoint [get_full_name [get_property $path_end endpoint]]"
-        report_checks -path_group $clock -path_delay $delay -corner $corner \
+        report_checks -path_group $groups -path_delay $delay -corner $corner \
           -fields {fanout capacitance slew} -digits 3 \
           > $timing_dir/${check}_${clock}_${corner}.rpt
       }

@@ -1,6 +1,6 @@
 # Timing of the synthesized netlist
 
-foreach name {RESULTS_DIR TIMING_DIR CORNERS SLOW_LIB_FILES FAST_LIB_FILES TECH_LEF SC_LEF} {
+foreach name {RESULTS_DIR TIMING_DIR SDC_FILE CORNERS SLOW_LIB_FILES FAST_LIB_FILES TECH_LEF SC_LEF} {
   if { ![info exists ::env($name)] || $::env($name) eq "" } {
     puts "synth_timing: $name is not set"
     exit 1
@@ -18,8 +18,22 @@ foreach corner $::env(CORNERS) {
 }
 
 # Read the synthesized design
+# Time it against the constraints of the repository rather than the flow's copy, so
+# that a changed SDC can be timed on the same netlist.
 read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+read_sdc $::env(SDC_FILE)
+
+# Propagate clk and the CUT domain clocks
+# The CUT clocks then carry the delay through their clock gates into the CUT port
+# checks. Before placement clk is one wire from an ideal port, so its registers still
+# see no latency. tck stays ideal, because a single unbuffered inverter drives all its
+# falling-edge registers and would add over 4 ns that the clock tree removes.
+set cut_clocks [get_clocks -quiet cut_clk_*]
+if { [llength $cut_clocks] == 0 } {
+  puts "synth_timing: no cut_clk clock in $::env(SDC_FILE)"
+  exit 1
+}
+set_propagated_clock [concat [get_clocks clk] $cut_clocks]
 
 # Count cells and area
 proc is_buffer_master { name } {
@@ -105,21 +119,28 @@ proc write_path { channel path_end } {
 }
 
 # Worst path per clock, setup at slow and hold at fast
+# The cut_clk group holds the paths captured by every CUT domain clock.
 set checks {setup max slow hold min fast}
 foreach {check delay corner} $checks {
-  foreach clock {clk tck} {
+  foreach clock {clk tck cut_clk} {
     puts "synth_timing: $check, $clock, $corner corner"
     puts $summary "SECTION $check $clock $corner"
-    if { [llength [get_clocks -quiet $clock]] == 0 } {
+    set pattern [expr { $clock eq "cut_clk" ? "cut_clk_*" : $clock }]
+    set groups {}
+    foreach group_clock [get_clocks -quiet $pattern] {
+      lappend groups [get_name $group_clock]
+    }
+    if { [llength $groups] == 0 } {
       puts $summary "clock missing"
       continue
     }
-    set paths [find_timing_paths -path_group $clock -path_delay $delay -corner $corner \
+    set paths [find_timing_paths -path_group $groups -path_delay $delay -corner $corner \
       -group_path_count 1 -sort_by_slack]
+    set paths [lrange $paths 0 0]
     puts $summary "paths [llength $paths]"
     if { [llength $paths] > 0 } {
       write_path $summary [lindex $paths 0]
-      report_checks -path_group $clock -path_delay $delay -corner $corner \
+      report_checks -path_group $groups -path_delay $delay -corner $corner \
         -fields {fanout capacitance slew} -digits 3 \
         > $timing_dir/${check}_${clock}_${corner}.rpt
     }
