@@ -87,9 +87,12 @@ whose test does not exist yet says so.
    * - A blanket two-cycle multicycle constraint on CUT ports hides that ``cut_si``
        changes half a shift period before the pulse, a single-cycle path at ``DIV`` = 2.
      - high
-     - The constraints time ``cut_si``, ``cut_so`` and ``cut_se`` as single-cycle paths
-       with input and output delays on every port, and have no multicycle exception.
-     - ``syn/bdf_lbist.sdc``. The layout run is not part of this release.
+     - The constraints time ``cut_si``, ``cut_so`` and ``cut_se`` as single-cycle setup
+       paths against the gated domain clocks, with input and output delays on every
+       port. No setup check is relaxed. The only exception checks the hold of the CUT
+       outputs against the pulse one cycle before each change.
+     - ``syn/bdf_lbist.sdc``, timed by ``make synth``. The layout run is not part of
+       this release.
    * - ``SE_POST`` delays the rise of scan enable but leaves it one cycle to settle before
        shift pulse 0.
      - medium

@@ -695,8 +695,9 @@ Unload slice 0 is therefore sampled at ``W0 + WN - H``, which is at least one cy
 after the last capture edge, and ``cut_si`` changes half a shift period away from every
 shift pulse. The block keeps ``cut_si`` and ``cut_so`` one full ``clk`` cycle away from
 every pulse edge at ``DIV`` = 2, so both are single-cycle paths that must meet setup and
-hold against the CUT clock tree. The timing constraints in ``syn/`` say so and contain
-no multicycle exception on these ports.
+hold against the CUT clock tree. The timing constraints in ``syn/`` time them against
+the gated domain clocks as single-cycle setup paths, and check the hold of every CUT
+output against the pulse one cycle before each change.
 
 ``chan_strobe`` is low in BIST sessions. In a top-up session it is high in the cycle
 before every edge that takes a channel word: the ``INIT_eff`` edges of each window and
