@@ -103,11 +103,11 @@ def summarize(sections, build, expected_macros):
             continue
         paths = read_paths(entries, name)
         if not paths:
-            print(f"  {name:<16} no timed path")
+            print(f"  {name:<18} no timed path")
             problems.append(f"{clock}: no timed path at the {corner} corner, so its {check} is not checked")
             continue
         worst = paths[0]
-        print(f"  {name:<16} worst slack {worst['slack']:8.3f} ns, {worst['depth']} cells")
+        print(f"  {name:<18} worst slack {worst['slack']:8.3f} ns, {worst['depth']} cells")
         print(f"    from {worst['startpoint']}")
         print(f"    to   {worst['endpoint']}")
 
