@@ -52,8 +52,9 @@ small build.
   register, SIBs and segments update at the falling edge of `tck` in Update-IR and
   Update-DR, an IEEE 1687 network of seven SIBs that reaches every register window, and a
   bridge to the register file through a four-phase handshake that keeps each request
-  paired with its own answer through a reset of either side. A TAP reset aborts a run
-  started through the TAP.
+  paired with its own answer through a reset of either side, and returns to idle by
+  itself from any state that a partial reset can leave. A TAP reset aborts a run started
+  through the TAP.
 - Session sequencer: configuration check before test entry, sessions in order,
   pattern, reseed and checkpoint counters, abort and timeout at pattern boundaries, and
   the exit through the reset handshake.
@@ -134,9 +135,11 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (306 of 306) / 99.5% (394 of 396) | `make coverage` |
 | Cover points of the test plan | every point hit | 91 of 91 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 9 of 9 pass | `make formal` |
+| Formal proofs at small sizes | every proof passes | 10 of 10 pass | `make formal` |
+| Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Mutants, 30 one-line faults | killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent by eqy, M17 waived | `make mutants` |
 | Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +5.15 ns / +5.31 ns | `make synth` |
+| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.82 ns / +12.31 ns | `make synth SYNTH_BUILD=small` |
 | Standard cells after synthesis, large / small build | none | 140,710 (and one SRAM macro) / 43,798 | `make synth` |
 | Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (9 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
@@ -175,15 +178,20 @@ to the bridge.
   seen a finished layout. Before routing, the small build had +0.47 ns of setup slack
   and +0.20 ns of hold slack, and the golden RAM input of the reduced build met hold
   after clock-tree synthesis. The APB read path to `PRDATA` has the least setup margin.
-- The `cut_clk` outputs carry no output delay, because OpenSTA does not time a generated
-  clock as data, so the CUT clock insertion delay inside the block is not checked.
+- The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
+  period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
+  confirm. They have not been timed on the large build.
 - Equivalence of the synthesized netlist with the RTL has not been checked.
 - The four-state MISR check runs only in Icarus, on the reference CUT, and without the
   bound checkers, because Icarus has no concurrent assertions.
-- The bridge handshake is reset only while `rst_n` and `trst_n` are both low, so both
-  must be asserted together at power-up. That reset is the OR of two asynchronous
-  resets, so a rise of one at the moment the other falls can give the handshake a short
-  reset pulse.
+- The bridge handshake is reset only while `rst_n` and `trst_n` are both low, and the
+  specification requires the two to overlap for at least one period of the slower clock.
+  If that rule is broken, the access in flight may be performed twice, or dropped with
+  the answer of an earlier access. The handshake never hangs and returns to idle within
+  21 rounds (`bridge_settle`).
+- `bridge_settle` assumes the register file answers a bridge access within 8 clk edges.
+  That bound is not proved for `bdf_regfile`. The property has no bound SVA checker,
+  because a simulation never starts the handshake from arbitrary flop values.
 - The re-run checker of `dv/top` repeats about 20 lines of the pulse anchoring in
   `dv/top/run_check.py`, and the formal wrappers repeat the top-level port connections.
 - The `bridge_answer` proof gives each request four free data bits, not a full word,
