@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+from synth_report import read_sections
+
 PLATFORM = "ihp-sg13g2"
 CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5}
 CORNERS = ("slow", "fast")
@@ -28,26 +30,6 @@ UNTIMED_PORTS = [
     (r"cut_clk\[\d+\]", "generated clock of a CUT domain, timed through its clock tree"),
     (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
 ]
-
-
-def read_sections(lines):
-    """Split the summary into named sections of key and value pairs."""
-    sections = {}
-    current = None
-    for number, line in enumerate(lines, start=1):
-        if not line.strip():
-            continue
-        key, _, value = line.strip().partition(" ")
-        if key == "SECTION":
-            current = value
-            if current in sections:
-                raise ValueError(f"line {number}: section {current} appears twice")
-            sections[current] = []
-        elif current is None:
-            raise ValueError(f"line {number}: text before the first section")
-        else:
-            sections[current].append((key, value))
-    return sections
 
 
 def read_path(entries, where):
