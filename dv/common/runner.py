@@ -3,6 +3,8 @@
 import os
 import re
 import sys
+import time
+import xml.etree.ElementTree as ElementTree
 import zlib
 from pathlib import Path
 
@@ -34,6 +36,10 @@ def verilator_seed_for(*names):
 
 def build_root():
     return Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve()
+
+
+def sim_dir(simulator, test_module, build_name):
+    return build_root() / "sim" / simulator / test_module.rsplit(".", 1)[-1] / build_name
 
 
 def coverage_enabled():
@@ -111,7 +117,7 @@ def run_cocotb(
     if build_name is None:
         suffix = "_".join(f"{name}{value}" for name, value in sorted(parameters.items()))
         build_name = re.sub(r"[^\w.-]", "_", f"{toplevel}_{suffix}" if suffix else toplevel)
-    build_dir = build_root() / "sim" / simulator / test_module.rsplit(".", 1)[-1] / build_name
+    build_dir = sim_dir(simulator, test_module, build_name)
 
     # Add simulator options
     build_args = list(build_args)
@@ -164,3 +170,55 @@ def run_cocotb(
     assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
     assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"
     return results
+
+
+def results_since(folder, start):
+    """First failure message, or None, of every cocotb test in results written after start."""
+    results = {}
+    for path in folder.glob("*.xml"):
+        if path.stat().st_mtime < start:
+            continue
+        for case in ElementTree.parse(path).iter("testcase"):
+            failures = [failure.get("message") or "failed" for failure in case.iter("failure")]
+            failures += [error.get("message") or "error" for error in case.iter("error")]
+            results[case.get("name")] = failures[0].splitlines()[0] if failures else None
+    return results
+
+
+def run_build(label, toplevel, test_module, build, tests, *, plusargs=(), verilator_seed=None):
+    """Build one testbench build of dv/top and run tests in one simulation.
+
+    Returns the first failure message, or None, of every test that wrote a result, and
+    how the simulation ended.
+    """
+    sources, includes, _ = build.sources()
+    build_name = f"{toplevel}_{build.name}"
+    print(f"{label} {', '.join(tests)} on the {build.name} build", flush=True)
+    start = time.time()
+    outcome = "passed"
+    try:
+        run_cocotb(
+            toplevel,
+            sources,
+            test_module,
+            includes=includes,
+            parameters=build.hdl_parameters(),
+            defines=build.defines(),
+            simulator=build.simulator,
+            build_name=build_name,
+            testcase=list(tests),
+            plusargs=[f"+bdf_build={build.name}", *plusargs],
+            build_args=list(build.build_args),
+            verilator_seed=verilator_seed,
+        )
+    except (AssertionError, SystemExit, RuntimeError) as error:
+        outcome = f"ended with {error!r}"
+
+    # Read every verdict from the results files, because the runner exits without naming
+    # the failed tests
+    results = results_since(sim_dir(build.simulator, test_module, build_name), start)
+    for name in tests:
+        verdict = "missing" if name not in results else (results[name] or "passed")
+        print(f"{label} {name}: {verdict}", flush=True)
+    print(f"{label} simulation {outcome} after {time.time() - start:.0f} s", flush=True)
+    return results, outcome

@@ -1,11 +1,8 @@
 # Diagnostic re-run test runs
 
-import time
-import xml.etree.ElementTree as ElementTree
-
 import pytest
 
-from dv.common.runner import build_root, run_cocotb
+from dv.common.runner import run_build
 from dv.top.builds import BUILDS, TOPLEVEL
 
 TEST_MODULE = "dv.top.rerun_tests"
@@ -26,24 +23,6 @@ GROUPS = {
 KNOWN_FAILURES = {}
 
 
-def build_dir(build_name):
-    return build_root() / "sim" / "verilator" / TEST_MODULE.rsplit(".", 1)[-1] / \
-        f"{TOPLEVEL}_{build_name}"
-
-
-def results_since(build_name, start):
-    """First failure message, or None, of every cocotb test written after start."""
-    results = {}
-    for path in build_dir(build_name).glob("*.xml"):
-        if path.stat().st_mtime < start:
-            continue
-        for case in ElementTree.parse(path).iter("testcase"):
-            failures = [failure.get("message") or "failed" for failure in case.iter("failure")]
-            failures += [error.get("message") or "error" for error in case.iter("error")]
-            results[case.get("name")] = failures[0].splitlines()[0] if failures else None
-    return results
-
-
 _cache = {}
 
 
@@ -51,31 +30,8 @@ def group_results(group):
     if group in _cache:
         return _cache[group]
     build_name, tests = GROUPS[group]
-    build = BUILDS[build_name]
-    sources, includes, _ = build.sources()
-    print(f"[test_rerun] {group}: {', '.join(tests)} on the {build_name} build", flush=True)
-    start = time.time()
-    outcome = "passed"
-    try:
-        run_cocotb(
-            TOPLEVEL,
-            sources,
-            TEST_MODULE,
-            includes=includes,
-            parameters=build.hdl_parameters(),
-            build_name=f"{TOPLEVEL}_{build_name}",
-            testcase=tests,
-            plusargs=[f"+bdf_build={build_name}"],
-            build_args=list(build.build_args),
-        )
-    except (AssertionError, SystemExit, RuntimeError) as error:
-        outcome = f"ended with {error!r}"
-    results = results_since(build_name, start)
-    for name in tests:
-        verdict = "missing" if name not in results else (results[name] or "passed")
-        print(f"[test_rerun] {group} {name}: {verdict}", flush=True)
-    print(f"[test_rerun] {group}: simulation {outcome} after {time.time() - start:.0f} s",
-          flush=True)
+    results, outcome = run_build(f"[test_rerun] {group}:", TOPLEVEL, TEST_MODULE,
+                                 BUILDS[build_name], tests)
     _cache[group] = (results, outcome)
     return _cache[group]
 

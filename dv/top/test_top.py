@@ -2,13 +2,11 @@
 
 import json
 import os
-import time
-import xml.etree.ElementTree as ElementTree
 from concurrent.futures import Future, ThreadPoolExecutor
 
 import pytest
 
-from dv.common.runner import build_root, run_cocotb, verilator_seed_for
+from dv.common.runner import build_root, run_build, verilator_seed_for
 from dv.top.builds import BUILDS, TOPLEVEL
 
 TEST_MODULE = "dv.top.top_tests"
@@ -56,54 +54,17 @@ GROUP_SEEDS = {
 INITIAL_STATE_GROUPS = ("small_initial_first", "small_initial_second", "small_initial_first_again")
 
 
-def build_dir(build_name):
-    return build_root() / "sim" / BUILDS[build_name].simulator / TEST_MODULE.rsplit(".", 1)[-1] / \
-        f"{TOPLEVEL}_{build_name}"
-
-
-def failures_since(build_name, start):
-    """Failure messages of the cocotb results written after start."""
-    messages = []
-    for path in build_dir(build_name).glob("*.xml"):
-        if path.stat().st_mtime < start:
-            continue
-        for case in ElementTree.parse(path).iter("testcase"):
-            for failure in case.iter("failure"):
-                first_line = (failure.get("message") or "").splitlines()[:1]
-                messages.append(f"{case.get('name')}: {' '.join(first_line)}")
-    return messages
-
-
 def run_group(name):
     build_name, tests = GROUPS[name]
-    build = BUILDS[build_name]
-    sources, includes, _ = build.sources()
-    print(f"[test_top] {name}: {', '.join(tests)} on the {build_name} build", flush=True)
-    start = time.time()
-    try:
-        results = run_cocotb(
-            TOPLEVEL,
-            sources,
-            TEST_MODULE,
-            includes=includes,
-            parameters=build.hdl_parameters(),
-            defines=build.defines(),
-            simulator=build.simulator,
-            build_name=f"{TOPLEVEL}_{build_name}",
-            testcase=tests,
-            plusargs=[f"+bdf_build={build_name}", f"+bdf_group={name}"],
-            build_args=list(build.build_args),
-            verilator_seed=GROUP_SEEDS.get(name) or verilator_seed_for(TEST_MODULE, name),
-        )
-        print(f"[test_top] {name}: passed in {time.time() - start:.0f} s", flush=True)
-        return results
-    except (AssertionError, SystemExit) as error:
-        # Name the failures here, because the runner exits on a failed test
-        messages = failures_since(build_name, start)
-        for message in messages:
-            print(f"[test_top] {name}: {message}", flush=True)
-        raise AssertionError(f"{name}: " + ("; ".join(messages) or f"simulation ended with {error!r}")) \
-            from None
+    results, outcome = run_build(
+        f"[test_top] {name}:", TOPLEVEL, TEST_MODULE, BUILDS[build_name], tests,
+        plusargs=[f"+bdf_group={name}"],
+        verilator_seed=GROUP_SEEDS.get(name) or verilator_seed_for(TEST_MODULE, name),
+    )
+    if outcome != "passed":
+        failures = [f"{test}: {results[test]}" for test in tests if results.get(test)]
+        raise AssertionError(f"{name}: " + ("; ".join(failures) or f"simulation {outcome}"))
+    return results
 
 
 class GroupPool:
