@@ -47,6 +47,15 @@ def read_path(entries, where):
     return path
 
 
+def report_path(name, path, problems):
+    """Print the worst path of a check and note a negative slack."""
+    print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
+    print(f"    from {path['startpoint']}")
+    print(f"    to   {path['endpoint']}")
+    if path["slack"] < 0:
+        problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
+
+
 def read_table(entries, keys, where):
     table = dict(entries)
     missing = [key for key in keys if key not in table]
@@ -199,11 +208,7 @@ def summarize(sections, delays, build, expected_macros):
                     print(f"  {name:<18} no timed path")
                     problems.append(f"{name}: no timed path, so it is not checked")
                     continue
-                print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
-                print(f"    from {path['startpoint']}")
-                print(f"    to   {path['endpoint']}")
-                if path["slack"] < 0:
-                    problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
+                report_path(name, path, problems)
 
     # Print the worst paths into the RAM macro
     for check, corner in (("setup", "slow"), ("hold", "fast")):
@@ -216,11 +221,7 @@ def summarize(sections, delays, build, expected_macros):
             if expected_macros:
                 problems.append(f"{name}: no timed path into the RAM macro")
             continue
-        print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
-        print(f"    from {path['startpoint']}")
-        print(f"    to   {path['endpoint']}")
-        if path["slack"] < 0:
-            problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
+        report_path(name, path, problems)
 
     check_ports(sections["ports"], delays, problems)
     return problems
