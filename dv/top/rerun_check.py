@@ -68,70 +68,13 @@ class RerunChecker(RunChecker):
 
     def check(self, plan, end_edge):
         report = RerunReport()
-        logs = self.cut.logs
-        start_ps = edge_time(plan.start_edge)
-
-        # Expect no CUT-side change without test entry
-        mode_changes = logs["cut_test_mode"].changes(start_ps, edge_time(end_edge))
-        rises = [time_ps for time_ps, _, new in mode_changes if new]
-        falls = [time_ps for time_ps, _, new in mode_changes if not new]
-        if not plan.entered:
-            if rises:
-                report.error(f"cut_test_mode rose at {rises[0]} ps although the run must not enter")
-            for name in ("cut_se", "cut_si", "cut_tp_ctrl_en", "cut_tp_obs_en", "rst_req",
-                         "chan_strobe"):
-                changes = logs[name].changes(start_ps, edge_time(end_edge))
-                if changes:
-                    report.error(f"{name} changed at {changes[0][0]} ps in a run that never "
-                                 "enters test mode")
-            self.check_chan_out_low(report, plan.start_edge, end_edge, [])
+        edges = self.mode_edges(plan, report, end_edge)
+        if edges is None:
+            if not plan.entered:
+                self.check_chan_out_low(report, plan.start_edge, end_edge, [])
             return report
-        if not rises:
-            report.error("cut_test_mode never rose")
-            return report
-        on_edge = rises[0] // CLOCK_PERIOD_PS
-        off_edge = falls[0] // CLOCK_PERIOD_PS if falls else None
-        last_edge = off_edge if off_edge is not None else end_edge
-        report.on_edge, report.release_edge = on_edge, off_edge
-        self.check_entry(plan, report, on_edge)
-
-        # Anchor every session at its first shift pulse
-        observed = self.pulses(on_edge, last_edge)
-        expected = {d: [] for d in range(self.num_domains)}
-        cursor = on_edge + 1
-        for session_plan in plan.sessions:
-            relative = {d: session_plan.clock_edges(d) for d in range(self.num_domains)}
-            ends = [edges[-1] for edges in relative.values() if edges]
-            if not ends:
-                report.anchors.append(None)
-                continue
-            later = [edge for edges in observed.values() for edge in edges if edge > cursor]
-            if not later:
-                report.error(f"session {session_plan.index} never pulsed")
-                report.anchors.append(None)
-                break
-            anchor = min(later)
-            report.anchors.append(anchor)
-            gap = session_plan.timeline.window + (4 if session_plan.index else 0)
-            if anchor - cursor < gap:
-                report.error(f"session {session_plan.index} starts {anchor - cursor} cycles "
-                             f"after the previous activity, expected at least {gap}")
-            limit = getattr(session_plan, "lead_in_limit", None)
-            if limit is not None and anchor - cursor > limit:
-                report.error(f"re-run session {session_plan.index} starts {anchor - cursor} "
-                             f"cycles after the previous activity, more than the fast-forward "
-                             f"and lead-in allow ({limit})")
-            for d in range(self.num_domains):
-                expected[d] += [anchor + edge for edge in relative[d]]
-            cursor = anchor + max(ends)
-        for d in range(self.num_domains):
-            self.compare_edges(report, f"cut_clk[{d}] pulses", observed[d], expected[d])
-
-        # Check scan enable, exit order and test point enables as in any run
-        stop_edge = self.check_scan_enable(plan, report, on_edge, last_edge, cursor)
-        report.stop_edge = stop_edge
-        self.check_exit(plan, report, stop_edge, off_edge, last_edge)
-        self.check_test_points(plan, report, on_edge, off_edge, last_edge)
+        on_edge, _, last_edge = edges
+        observed = self.check_controls(plan, report, edges)
 
         # Compare BIST scan data with the run checker
         pulse_edges = {edge for edges in observed.values() for edge in edges}

@@ -117,8 +117,9 @@ class RunChecker:
     def pulses(self, first_edge, last_edge):
         return {d: self.cut.pulses(d, first_edge, last_edge) for d in range(self.num_domains)}
 
-    def check(self, plan, end_edge):
-        report = RunReport()
+    def mode_edges(self, plan, report, end_edge):
+        """Edges where test mode rose and fell and where the run's check ends, or None where
+        the run does not enter test mode."""
         logs = self.cut.logs
         start_ps = edge_time(plan.start_edge)
         mode_changes = logs["cut_test_mode"].changes(start_ps, edge_time(end_edge))
@@ -135,19 +136,21 @@ class RunChecker:
                 if changes:
                     report.error(f"{name} changed at {changes[0][0]} ps in a run that never "
                                  "enters test mode")
-            return report
+            return None
         if not rises:
             report.error("cut_test_mode never rose")
-            return report
+            return None
         on_edge = rises[0] // CLOCK_PERIOD_PS
         off_edge = falls[0] // CLOCK_PERIOD_PS if falls else None
         last_edge = off_edge if off_edge is not None else end_edge
         report.on_edge = on_edge
         report.release_edge = off_edge
         self.check_entry(plan, report, on_edge)
+        return on_edge, off_edge, last_edge
 
-        # Compare pulses per session, anchored at the first shift pulse of each
-        observed = self.pulses(on_edge, last_edge)
+    def anchor_sessions(self, plan, report, observed, on_edge):
+        """Anchor every session at its first shift pulse, compare the pulses of every domain
+        and return the edge of the last expected pulse."""
         expected = {d: [] for d in range(self.num_domains)}
         cursor = on_edge + 1
         for session_plan in plan.sessions:
@@ -168,18 +171,43 @@ class RunChecker:
             if anchor - cursor < gap:
                 report.error(f"session {session_plan.index} starts {anchor - cursor} cycles after "
                              f"the previous activity, expected at least {gap}")
+
+            # Bound the start of a re-run session by its fast-forward and lead-in
+            limit = getattr(session_plan, "lead_in_limit", None)
+            if limit is not None and anchor - cursor > limit:
+                report.error(f"re-run session {session_plan.index} starts {anchor - cursor} "
+                             f"cycles after the previous activity, more than the fast-forward "
+                             f"and lead-in allow ({limit})")
             for d in range(self.num_domains):
                 expected[d] += [anchor + edge for edge in relative[d]]
             cursor = anchor + max(ends)
-        last_pulse = cursor
         for d in range(self.num_domains):
             self.compare_edges(report, f"cut_clk[{d}] pulses", observed[d], expected[d])
+        return cursor
+
+    def check_controls(self, plan, report, edges):
+        """Compare the CUT clock pulses, scan enable, exit order and test point enables, and
+        return the observed pulses of every domain."""
+        on_edge, off_edge, last_edge = edges
+
+        # Compare pulses per session, anchored at the first shift pulse of each
+        observed = self.pulses(on_edge, last_edge)
+        last_pulse = self.anchor_sessions(plan, report, observed, on_edge)
 
         # Check scan enable, exit order and test point enables
         stop_edge = self.check_scan_enable(plan, report, on_edge, last_edge, last_pulse)
         report.stop_edge = stop_edge
         self.check_exit(plan, report, stop_edge, off_edge, last_edge)
         self.check_test_points(plan, report, on_edge, off_edge, last_edge)
+        return observed
+
+    def check(self, plan, end_edge):
+        report = RunReport()
+        edges = self.mode_edges(plan, report, end_edge)
+        if edges is None:
+            return report
+        on_edge, _, last_edge = edges
+        observed = self.check_controls(plan, report, edges)
 
         # Compare scan data
         pulse_edges = {edge for edges in observed.values() for edge in edges}
@@ -187,7 +215,8 @@ class RunChecker:
         if any(session_plan.timeline.topup for session_plan in plan.sessions):
             self.check_strobes(plan, report, on_edge, last_edge)
         else:
-            strobes = logs["chan_strobe"].changes(edge_time(on_edge), edge_time(last_edge))
+            strobes = self.cut.logs["chan_strobe"].changes(edge_time(on_edge),
+                                                           edge_time(last_edge))
             if strobes:
                 report.error(f"chan_strobe changed at {strobes[0][0]} ps in a BIST run")
         self.measure(plan, report, observed)
