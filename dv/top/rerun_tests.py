@@ -15,7 +15,6 @@ from dv.top.jtag_tests import JtagTest
 from dv.top.rerun_check import RerunChecker, RerunPlan, failing_cells
 from dv.top.run_check import RunPlan, SessionPlan
 from dv.top.tb_env import (
-    CLOCK_PERIOD_PS,
     HALF_PERIOD_PS,
     SignalLog,
     current_cycle,
@@ -575,20 +574,5 @@ class RerunConfigErrorTest(RerunTest):
             self.expect(result.error_code == code, f"{label}: the model gives code "
                         f"{result.error_code}, the case is built for {code}")
             codes.add(result.error_code)
-            await self.program(run, sessions)
-            start_edge = await self.start()
-            await self.wait_idle(400)
-            plan = self.rerun_plan(run, sessions, result, start_edge, entered=False)
-            await self.finish(plan, label)
-
-            # Bound the check time through irq, which follows one cycle later
-            rises = [t // CLOCK_PERIOD_PS for t, _, new in
-                     self.env.cut["irq"].changes(edge_time(start_edge)) if new]
-            limit = config_check.check_cycles(run, sessions) + 1
-            self.expect(rises and rises[0] - start_edge <= limit,
-                        f"{label}: irq rose at {rises[:1]}, START at {start_edge}, limit {limit}")
-            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
-            self.progress(f"{label}: code {result.error_code} in session "
-                          f"{result.error_session}, check done in "
-                          f"{rises[0] - start_edge if rises else '-'} cycles")
+            await self.run_refused(run, sessions, result, label, self.rerun_plan)
         self.expect({14, 15} <= codes, f"codes raised {sorted(codes)}, 14 and 15 expected")

@@ -259,6 +259,24 @@ class BdfTest(uvm_test):
                       f"unload bits compared, sticky {self.mirror.sticky:#x}")
         return report
 
+    async def run_refused(self, run, sessions, result, label, make_plan):
+        """Start a configuration that the check refuses, check it as a run that never enters
+        and clear the sticky bits."""
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        await self.wait_idle(400)
+        await self.finish(make_plan(run, sessions, result, start_edge, entered=False), label)
+
+        # Bound the check time through irq, which follows one cycle later
+        rises = [t // CLOCK_PERIOD_PS for t, _, new in
+                 self.env.cut["irq"].changes(edge_time(start_edge)) if new]
+        limit = config_check.check_cycles(run, sessions) + 1
+        self.expect(rises and rises[0] - start_edge <= limit,
+                    f"{label}: irq rose at {rises[:1]}, START at {start_edge}, limit {limit}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.progress(f"{label}: code {result.error_code} in session {result.error_session}, "
+                      f"check done in {rises[0] - start_edge if rises else '-'} cycles")
+
     async def read_results(self):
         for addr in (regs.STATUS, regs.STICKY, regs.ERROR_INFO):
             await self.regs.read(addr)
@@ -1271,21 +1289,7 @@ class ConfigErrorTest(BdfTest):
             result = self.model.run(run, sessions, self.cut_model)
             self.expect(result.error_code != 0, f"{label}: the model finds no error")
             codes.add(result.error_code)
-            await self.program(run, sessions)
-            start_edge = await self.start()
-            await self.wait_idle(400)
-            plan = self.plan(run, sessions, result, start_edge, entered=False)
-            await self.finish(plan, label)
-
-            # Bound the check time through irq, which follows one cycle later
-            rises = [t // CLOCK_PERIOD_PS for t, _, new in
-                     self.env.cut["irq"].changes(edge_time(start_edge)) if new]
-            limit = config_check.check_cycles(run, sessions) + 1
-            self.expect(rises and rises[0] - start_edge <= limit,
-                        f"{label}: irq rose at {rises[:1]}, START at {start_edge}, limit {limit}")
-            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
-            self.progress(f"{label}: code {result.error_code} in session {result.error_session}, "
-                          f"check done in {rises[0] - start_edge if rises else '-'} cycles")
+            await self.run_refused(run, sessions, result, label, self.plan)
         missing = set(range(1, 14)) - codes
         self.progress(f"codes raised: {sorted(codes)}")
         self.expect(not missing, f"codes {sorted(missing)} were never raised")
