@@ -6,7 +6,7 @@ from typing import Optional
 import numpy as np
 
 from dv.model import config_check, regs, timeline
-from dv.top.run_check import ERROR_LIMIT, RunChecker, RunReport, pack_bits
+from dv.top.run_check import ERROR_LIMIT, RunChecker, RunReport, captured_se_changes, pack_bits
 from dv.top.tb_env import CLOCK_PERIOD_PS, edge_time
 
 X = 2
@@ -39,15 +39,7 @@ class RerunPlan:
 
     def se_changes(self, domain):
         """(edge, value) of cut_se[domain] relative to P(0) of the first load."""
-        changes = []
-        if domain not in self.timeline.domains:
-            return changes
-        for load in range(self.loads):
-            if self.captured(load):
-                origin = load * self.timeline.period
-                changes.append((origin + self.timeline.se_fall(domain), 0))
-                changes.append((origin + self.timeline.se_rise(domain), 1))
-        return changes
+        return captured_se_changes(self, domain, self.loads)
 
 
 @dataclass

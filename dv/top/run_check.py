@@ -19,6 +19,20 @@ def pack_bits(rows):
     return [int.from_bytes(row.tobytes(), "little") for row in packed]
 
 
+def captured_se_changes(plan, domain, loads):
+    """(edge, value) of cut_se[domain] around the capture of every captured load below loads,
+    relative to P(0) of the plan's first load."""
+    changes = []
+    if domain not in plan.timeline.domains:
+        return changes
+    for load in range(loads):
+        if plan.captured(load):
+            origin = load * plan.timeline.period
+            changes.append((origin + plan.timeline.se_fall(domain), 0))
+            changes.append((origin + plan.timeline.se_rise(domain), 1))
+    return changes
+
+
 @dataclass
 class SessionPlan:
     index: int
@@ -47,15 +61,7 @@ class SessionPlan:
 
     def se_changes(self, domain):
         """(edge, value) of cut_se[domain] relative to P(0) of load 0."""
-        changes = []
-        if domain not in self.timeline.domains:
-            return changes
-        for load in range(self.patterns):
-            if self.captured(load):
-                origin = load * self.timeline.period
-                changes.append((origin + self.timeline.se_fall(domain), 0))
-                changes.append((origin + self.timeline.se_rise(domain), 1))
-        return changes
+        return captured_se_changes(self, domain, self.patterns)
 
 
 @dataclass
