@@ -11,16 +11,11 @@ from typing import List
 import numpy as np
 
 from dv.model import regs, ring, solver
+from dv.model.build_params import REFERENCE, SMALL_BUILD
 from dv.model.lbist_model import LbistModel
 from dv.model.regs import Globals, Session
 
-REFERENCE = dict(NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4,
-                 PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                 NUM_TP_CTRL=16, NUM_TP_OBS=16)
-SMALL = dict(NUM_CHAINS=32, MAX_CHAIN_LEN=256, NUM_CHANNELS=2, NUM_DOMAINS=2, PRPG_WIDTH=32,
-             MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32, NUM_TP_CTRL=16,
-             NUM_TP_OBS=16)
-BUILDS = {"reference": REFERENCE, "small": SMALL}
+BUILDS = {"reference": REFERENCE, "small": SMALL_BUILD}
 TARGET = 0.95
 TOPUP_MODES = (regs.MODE_BIST, regs.MODE_TOPUP)
 

@@ -4,14 +4,12 @@ import numpy as np
 import pytest
 
 from dv.model import ring, slow_reference, solver
+from dv.model.build_params import SMALL_BUILD
 from dv.model.lbist_model import LbistModel, XInMisrError
 from dv.model.regs import Globals, Session
 from dv.model.tiny_cut import TinyCut
 
 X = 2
-SMALL_BUILD = dict(NUM_CHAINS=32, MAX_CHAIN_LEN=256, NUM_CHANNELS=2, NUM_DOMAINS=2,
-                   PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                   NUM_TP_CTRL=16, NUM_TP_OBS=16)
 TWO_CHAINS = dict(NUM_CHAINS=2, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1, PRPG_WIDTH=16,
                   MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=2, NUM_TP_CTRL=0,
                   NUM_TP_OBS=0)

@@ -7,16 +7,10 @@ import pytest
 
 from dv.model import cut_sim, regs, ring, slow_reference
 from dv.model.adapters import RefCutAdapter, SweepCutAdapter
+from dv.model.build_params import REFERENCE, SMALL_BUILD
 from dv.model.lbist_model import LbistModel, XInMisrError, interval_ends
 from dv.model.regs import Globals, Session
 from dv.model.tiny_cut import TinyCut
-
-SMALL_BUILD = dict(NUM_CHAINS=32, MAX_CHAIN_LEN=256, NUM_CHANNELS=2, NUM_DOMAINS=2,
-                   PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                   NUM_TP_CTRL=16, NUM_TP_OBS=16)
-REFERENCE = dict(NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4,
-                 PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                 NUM_TP_CTRL=16, NUM_TP_OBS=16)
 
 
 def progress(message):

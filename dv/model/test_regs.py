@@ -4,11 +4,9 @@ import numpy as np
 import pytest
 
 from dv.model import config_check, regs
+from dv.model.build_params import SMALL_BUILD
 from dv.model.regs import Globals, ResultRecord, Session
 
-SMALL_BUILD = dict(NUM_CHAINS=32, MAX_CHAIN_LEN=256, NUM_CHANNELS=2, NUM_DOMAINS=2,
-                   PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                   NUM_TP_CTRL=16, NUM_TP_OBS=16)
 LARGE_BUILD = dict(NUM_CHAINS=512, MAX_CHAIN_LEN=1024, NUM_CHANNELS=16, NUM_DOMAINS=8,
                    PRPG_WIDTH=64, MISR_WIDTH=64, NUM_SESSIONS=8, NUM_SEEDS=32, GOLDEN_DEPTH=256,
                    NUM_TP_CTRL=64, NUM_TP_OBS=64)

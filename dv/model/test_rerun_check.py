@@ -3,11 +3,8 @@
 import pytest
 
 from dv.model import config_check, regs
+from dv.model.build_params import SMALL_BUILD
 from dv.model.regs import Globals, Session
-
-SMALL_BUILD = dict(NUM_CHAINS=32, MAX_CHAIN_LEN=256, NUM_CHANNELS=2, NUM_DOMAINS=2,
-                   PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                   NUM_TP_CTRL=16, NUM_TP_OBS=16)
 
 
 def progress(message):

@@ -4,15 +4,13 @@ import numpy as np
 import pytest
 
 from dv.model import config_check, regs, ring, slow_reference, solver, timeline
+from dv.model.build_params import REFERENCE
 from dv.model.lbist_model import LbistModel, XInMisrError
 from dv.model.regs import Globals, Session
 from dv.model.tiny_cut import TinyCut
 
 X = 2
 TOPUP_MODES = (regs.MODE_BIST, regs.MODE_TOPUP)
-REFERENCE = dict(NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4,
-                 PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32,
-                 NUM_TP_CTRL=16, NUM_TP_OBS=16)
 ONE_CHAIN = dict(NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1, PRPG_WIDTH=16,
                  MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=2, NUM_TP_CTRL=0,
                  NUM_TP_OBS=0)
