@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+from synth_report import read_sections
+
 PLATFORM = "ihp-sg13g2"
 CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5}
 CUT_CLOCKS = "cut_clk"
@@ -31,26 +33,6 @@ UNTIMED_PORTS = [
 ]
 
 
-def read_sections(lines):
-    """Split the summary into named sections of key and value pairs."""
-    sections = {}
-    current = None
-    for number, line in enumerate(lines, start=1):
-        if not line.strip():
-            continue
-        key, _, value = line.strip().partition(" ")
-        if key == "SECTION":
-            current = value
-            if current in sections:
-                raise ValueError(f"line {number}: section {current} appears twice")
-            sections[current] = []
-        elif current is None:
-            raise ValueError(f"line {number}: text before the first section")
-        else:
-            sections[current].append((key, value))
-    return sections
-
-
 def read_path(entries, where):
     """Worst path of a section, or None where the section has no path."""
     if not entries or entries[0][0] != "paths":
@@ -64,6 +46,15 @@ def read_path(entries, where):
     path = dict(body)
     path["slack"] = float(path["slack"])
     return path
+
+
+def report_path(name, path, problems):
+    """Print the worst path of a check and note a negative slack."""
+    print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
+    print(f"    from {path['startpoint']}")
+    print(f"    to   {path['endpoint']}")
+    if path["slack"] < 0:
+        problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
 
 
 def read_table(entries, keys, where):
@@ -228,11 +219,7 @@ def summarize(sections, delays, build, expected_macros):
                     print(f"  {name:<18} no timed path")
                     problems.append(f"{name}: no timed path, so it is not checked")
                     continue
-                print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
-                print(f"    from {path['startpoint']}")
-                print(f"    to   {path['endpoint']}")
-                if path["slack"] < 0:
-                    problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
+                report_path(name, path, problems)
 
     # Print the worst paths into the RAM macro
     for check, corner in (("setup", "slow"), ("hold", "fast")):
@@ -245,11 +232,7 @@ def summarize(sections, delays, build, expected_macros):
             if expected_macros:
                 problems.append(f"{name}: no timed path into the RAM macro")
             continue
-        print(f"  {name:<18} worst slack {path['slack']:8.3f} ns")
-        print(f"    from {path['startpoint']}")
-        print(f"    to   {path['endpoint']}")
-        if path["slack"] < 0:
-            problems.append(f"{name}: negative slack {path['slack']:.3f} ns")
+        report_path(name, path, problems)
 
     check_ports(sections["ports"], delays, problems)
     return problems
