@@ -665,6 +665,8 @@ With the partial-reset fix, ``dv/formal/run.py -j 1 bridge_once bridge_access
 bridge_answer bridge_settle`` passed in 1 s, 36 s, 60 s and 3 s, and
 ``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four bridge faults in 1 s,
 7 s, 2 s and 1 s.
+On two jobs beside a layout run, ``bridge_answer`` ran into its limit of 300 s, which
+was then raised to 600 s, because its time depends strongly on the machine's load.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise

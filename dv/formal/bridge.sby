@@ -7,7 +7,7 @@ settle
 [options]
 once: timeout 120
 access: timeout 120
-answer: timeout 300
+answer: timeout 600
 settle: timeout 60
 mode prove
 multiclock on

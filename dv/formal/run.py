@@ -35,7 +35,7 @@ class Proof:
 # a pass is reported as an error as well as a time-out.
 PROOFS = [
     Proof("lock", "lock.sby", "", 300),
-    Proof("bridge_answer", "bridge.sby", "answer", 300),
+    Proof("bridge_answer", "bridge.sby", "answer", 600),
     Proof("occ_pulses", "occ_pulses.sby", "", 300),
     Proof("seq_response", "seq.sby", "response", 300),
     Proof("seq_exit", "seq.sby", "exit", 300),

@@ -192,8 +192,8 @@ to the bridge.
 - `bridge_settle` assumes the register file answers a bridge access within 8 clk edges.
   That bound is not proved for `bdf_regfile`. The property has no bound SVA checker,
   because a simulation never starts the handshake from arbitrary flop values.
-- The re-run checker of `dv/top` repeats about 20 lines of the pulse anchoring in
-  `dv/top/run_check.py`, and the formal wrappers repeat the top-level port connections.
+- The formal wrappers repeat parts of the top-level port connections, because each
+  connects a different subset of units with its own tie-offs.
 - The `bridge_answer` proof gives each request four free data bits, not a full word,
   because `abc pdr` did not finish with full words. The bridge never looks at the data.
 - The `seq_exit` proof runs to a depth of 160 cycles, down from 270 before the re-run
