@@ -626,9 +626,8 @@ with sby at ``DIV`` = 8 and ``WN`` = 15, was reached in 57 cycles. The shift con
 the next apart from its counters, which restart at each slice 0, so every later window
 and every later session repeats a window that the 72 cycles cover.
 
-The proofs were last run one at a time (``dv/formal/run.py -j 1``) on the merged RTL,
-on a machine shared with other builds (load average about 20 on eight cores), and took
-these times. ``seq_exit`` ran into its time limit, see Known issues below.
+``make formal`` ran all ten proofs in 291 s in a clean-clone ``.ci/run``, at low
+priority beside a layout run, and each gave its expected result. The times were these.
 
 .. list-table::
    :header-rows: 1
@@ -637,36 +636,36 @@ these times. ``seq_exit`` ran into its time limit, see Known issues below.
      - Time
      - sby time limit
    * - ``lock``
-     - 180 s
+     - 192 s
      - 300 s
    * - ``occ_pulses``
-     - 160 s
+     - 179 s
      - 300 s
    * - ``seq_exit``
-     - time-out at 302 s
+     - 73 s
      - 300 s
    * - ``seq_response``
-     - 59 s
-     - 300 s
-   * - ``occ_gate``, ``mask_misr``
-     - 1 s, 2 s
      - 60 s
+     - 300 s
+   * - ``bridge_answer``
+     - 36 s
+     - 600 s
+   * - ``bridge_access``
+     - 35 s
+     - 120 s
+   * - ``bridge_settle``
+     - 2 s
+     - 60 s
+   * - ``bridge_once``, ``occ_gate``, ``mask_misr``
+     - 1 s each
+     - 120 s, 60 s, 60 s
 
-``make formal-faults`` caught the ten faults F01 to F10 below in 1 min 48 s, each in 1 to 93 s.
-
-The run above predates the bridge reset fixes, and the whole target has not been run
-since. After the fixes, ``dv/formal/run.py bridge_once bridge_access bridge_answer``
-passed in 1 s, 30 s and 168 s on two jobs (limits 120 s, 120 s and 300 s), and
-``dv/formal/run.py --faults F10 F11 F12`` caught the three bridge faults in 2 s, 11 s
-and 2 s. The other proofs were not run again.
-``dv/formal/run.py --faults -j 1`` on the tree before the bridge fixes caught F01 to
-F10 and the re-run fault F13 in 2 min 48 s.
-With the partial-reset fix, ``dv/formal/run.py -j 1 bridge_once bridge_access
-bridge_answer bridge_settle`` passed in 1 s, 36 s, 60 s and 3 s, and
-``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four bridge faults in 1 s,
-7 s, 2 s and 1 s.
-On two jobs beside a layout run, ``bridge_answer`` ran into its limit of 300 s, which
-was then raised to 600 s, because its time depends strongly on the machine's load.
+The time of ``bridge_answer`` depends strongly on the machine's load. It ran into a limit
+of 300 s on two jobs beside a layout run, so its limit is 600 s.
+``dv/formal/run.py --faults -j 1`` caught F01 to F10 and F13 in 2 min 48 s before the
+bridge fixes, and ``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four
+bridge faults in 1 s, 7 s, 2 s and 1 s after the partial-reset fix. The whole
+``make formal-faults`` has not been run since.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
