@@ -227,10 +227,15 @@ the difference.
 The result is read from the status of the one partition, because eqy reports a
 partition that timed out as FAIL. PASS counts as ``equivalent`` and FAIL as ``differs``.
 A result other than the one that the entry expects fails the script, and so do an
-unknown result, a solver time-out (600 s), an eqy run longer than 900 s, a tool error, a
+unknown result, a solver time-out (1,200 s), an eqy run longer than 1,500 s, a tool error, a
 ``nomatch`` net that the design does not contain and more than one partition. A row with
 status ``equivalent`` and no proof entry also fails it. Each row leaves ``<id>.eqy``,
 ``eqy.log`` and the eqy folder in ``$BDF_BUILD_DIR/mutants/proofs/<id>/``.
+
+The limits are wall-clock times. In a clean-clone ``.ci/run`` at low priority beside two
+layout runs, the M09 proof got 99 s of processor time in 649 s and ran into the earlier
+solver limit of 600 s, so the limits were doubled. In the run described below, each
+proof took between 16 s and 82 s.
 
 The entry of the killed row M06 expects a difference and shows that the flow finds one.
 The entry of M14 shows that this survivor is not equivalent.

@@ -30,8 +30,8 @@ UNITS = (
 ALWAYS_CUT = ("bdf_ram_1p",)
 
 # Wall-clock limits in seconds, for the solver and for the whole eqy run
-SOLVER_TIMEOUT = 600
-EQY_TIMEOUT = 900
+SOLVER_TIMEOUT = 1200
+EQY_TIMEOUT = 1500
 
 # Merge equal registers with ABC scorr first, so PDR only has to prove what is left, with
 # no depth bound. A row that must differ uses the smtbmc base case, which finds the
