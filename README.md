@@ -105,10 +105,10 @@ Python 3.12 or newer, so the script uses Python 3.12.
 | --- | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds | 7 s |
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | 7 s |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters | 35 min (clean clone) |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters | 46 min (clean clone, at low priority beside a layout run) |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | not timed on its own |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 40 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 11 min 40 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 51 s |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 13 min 28 s (9 min for the rows, 4 min 30 s for the proofs) |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout, `make gate` simulates the synthesized small netlist, and `make faults`,
