@@ -143,7 +143,11 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Standard cells after synthesis, large / small build | none | 140,710 (and one SRAM macro) / 43,798 | `make synth` |
 | Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (9 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build routed with no DRC violation and no negative slack | met | not finished, 14,785 router violations after three passes (see known issues) | `make pnr` |
+| Small build routed whole, every net routed, router DRC violations | 0 | 39,919 cells on a 1,342 x 1,342 um die, every net routed, 0 violations | `make pnr` |
+| Small build routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.67 ns / +0.19 ns | `make pnr` |
+| Large build at reduced sizes (32 chains, golden RAM macro), every net routed, router DRC violations | 0 | 39,559 cells and the macro on a 1,443 x 1,443 um die, every net routed, 0 violations | `make pnr PNR_BUILD=reduced` |
+| Large build at reduced sizes, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.36 ns / +0.19 ns | `make pnr PNR_BUILD=reduced` |
+| Golden RAM macro inputs after routing, hold slack at the fast corner | no negative slack | +0.25 ns | `make pnr PNR_BUILD=reduced` |
 
 The coverage headline runs three domains with three aligned capture pulses, every test
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.61% of
@@ -172,12 +176,13 @@ to the bridge.
   "Untestable" in the `make faults` report means untestable in one capture frame with
   every test point on. 13 of the 16 control points of the reference CUT have almost no
   effect (`make testability`).
-- The layout has not run to a result. The small build was stopped in its fourth
-  detailed-routing pass, with 14,785 router violations (mostly Metal2 spacing and shorts)
-  after the third, and the reduced large build stopped after clock-tree synthesis, so no routed timing exists and the checks of `make pnr` have not
-  seen a finished layout. Before routing, the small build had +0.47 ns of setup slack
-  and +0.20 ns of hold slack, and the golden RAM input of the reduced build met hold
-  after clock-tree synthesis. The APB read path to `PRDATA` has the least setup margin.
+- The large build goes through the layout only at reduced sizes (32 of its 512 chains,
+  4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
+  16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
+  build has about 128,000 cells. Both layouts ran on the RTL before the bridge's
+  unused-state fix (one line of `rtl/bdf_jtag_bridge_clk.v`) and were optimized against
+  the constraints before the CUT port timing change. Their routed timing was then run
+  again with the current `syn/bdf_lbist.sdc`, which gave the figures above.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. They have not been timed on the large build.
