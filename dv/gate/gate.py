@@ -76,7 +76,7 @@ def main(argv=None):
         build_name=f"{TOPLEVEL}_{BUILD_NAME}",
         testcase=TESTS,
         build_args=["-gno-specify"],
-        plusargs=[f"+bdf_build={BUILD_NAME}"],
+        plusargs=[f"+bdf_build={BUILD_NAME}", "+bdf_gate"],
     )
     test_count, failure_count = get_results(Path(results))
     log(f"{test_count} tests, {failure_count} failed, {time.time() - start:.0f} s")

@@ -93,6 +93,11 @@ def four_state():
     return "icarus" in cocotb.SIM_NAME.lower()
 
 
+def gate_level():
+    """The block is a synthesized netlist, which has no internal signals to probe."""
+    return "bdf_gate" in cocotb.plusargs
+
+
 def byte_mask(strobe):
     return sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
 
@@ -772,7 +777,8 @@ class XMonitor(uvm_component):
 
     The MISR input counts only in a cycle in which cmp_misr_valid is high, because the
     MISR takes it only then. cut_so is left out, because the X cells of the CUT unload X
-    by design and masking is the block's job. Runs only in a four-state simulator.
+    by design and masking is the block's job. Runs only in a four-state simulator, and
+    on a gate-level netlist checks the outputs alone.
     """
 
     OUTPUTS = ("PREADY", "PSLVERR", "PRDATA", "chan_out", "chan_strobe", "cut_si", "cut_se",
@@ -805,32 +811,36 @@ class XMonitor(uvm_component):
         await power_on_reset()
         dut = cocotb.top
         block = dut.u_lbist
+        internal = not gate_level()
+        if not internal:
+            self.logger.info("gate-level netlist, X checked on the block's outputs only")
         while True:
             await FallingEdge(dut.clk)
             if not read_value(dut.rst_n) or unknown_bits(dut.rst_n):
                 continue
+            self.cycles += 1
 
             # Check the MISR as it is sampled at the next edge
-            self.cycles += 1
-            valid = block.cmp_misr_valid
-            if unknown_bits(valid):
-                self.note("cmp_misr_valid", 1)
-            elif read_value(valid):
-                self.valid_cycles += 1
-                bits = unknown_bits(block.cmp_misr_in)
-                if bits:
-                    self.note("cmp_misr_in", bits)
-            bits = unknown_bits(block.misr_state)
-            if bits:
-                self.note("misr_state", bits)
-            if unknown_bits(dut.cut_so):
-                self.scan_out_unknown_cycles += 1
-
+            if internal:
+                self.check_misr(block)
             # Check the outputs
             for name in self.OUTPUTS:
                 bits = unknown_bits(getattr(dut, name))
                 if bits and not (name == "PRDATA" and self.unwritten_golden_read()):
                     self.note(name, bits)
+
+    def check_misr(self, block):
+        valid = block.cmp_misr_valid
+        if unknown_bits(valid):
+            self.note("cmp_misr_valid", 1)
+        elif read_value(valid):
+            self.valid_cycles += 1
+            bits = unknown_bits(block.cmp_misr_in)
+            if bits:
+                self.note("cmp_misr_in", bits)
+        bits = unknown_bits(block.misr_state)
+        if bits:
+            self.note("misr_state", bits)
 
     def unwritten_golden_read(self):
         """A golden entry reads X until it is written, because the RAM is not reset."""
