@@ -823,6 +823,9 @@ class XMonitor(uvm_component):
             # Check the MISR as it is sampled at the next edge
             if internal:
                 self.check_misr(block)
+            if unknown_bits(dut.cut_so):
+                self.scan_out_unknown_cycles += 1
+
             # Check the outputs
             for name in self.OUTPUTS:
                 bits = unknown_bits(getattr(dut, name))
