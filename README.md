@@ -141,8 +141,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +5.15 ns / +5.31 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.82 ns / +12.31 ns | `make synth SYNTH_BUILD=small` |
 | Standard cells after synthesis, large / small build | none | 140,710 (and one SRAM macro) / 43,798 | `make synth` |
-| Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (9 were X before reset) | `make gate` |
-| Top-level smoke test on the synthesized small netlist | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
+| Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (10 were X before reset) | `make gate` |
+| Top-level smoke test on the synthesized small netlist, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build routed whole, every net routed, router DRC violations | 0 | 39,919 cells on a 1,342 x 1,342 um die, every net routed, 0 violations | `make pnr` |
 | Small build routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.67 ns / +0.19 ns | `make pnr` |
 | Large build at reduced sizes (32 chains, golden RAM macro), every net routed, router DRC violations | 0 | 39,559 cells and the macro on a 1,443 x 1,443 um die, every net routed, 0 violations | `make pnr PNR_BUILD=reduced` |
