@@ -9,6 +9,11 @@ unloaded raw to the tester. A safety CPU runs it over APB4, and a tester can run
 it over JTAG. Every structural size is a parameter, and the block ships as a large and a
 small build.
 
+This is release 1.0. Every feature below is in the RTL and tested at the top level,
+both builds pass the layout checks of `make pnr` (the large build at reduced sizes),
+and the known issues at the end list every target that is missed and every limit that
+is known.
+
 ```
               APB4                          tester channels
                |                                 |
