@@ -116,7 +116,8 @@ Python 3.12 or newer, so the script uses Python 3.12.
 | `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 13 min 28 s (9 min for the rows, 4 min 30 s for the proofs) |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout, `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (95 min for the small build and 107 min for the reduced large build on
+a shared machine), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
