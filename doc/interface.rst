@@ -87,6 +87,9 @@ Every structural size is a parameter of ``bdf_lbist_top``.
      - 0
      - 0 or 1
 
+The memory BIST parameters (``NUM_MEMS``, ``MBIST_ADDR_WIDTH``, ``MEM_ADDR_WIDTH``,
+``MEM_DOMAIN``, ``MBIST_PIPE``) are given under Memory BIST with repair.
+
 The reference configuration used for the coverage, toggle and encoding figures is 64
 chains with ``MAX_CHAIN_LEN`` 128, 4 channels, 4 domains, ``PRPG_WIDTH`` and
 ``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe points.
@@ -243,6 +246,11 @@ Ports
      - 1
      - clk
      - interrupt, level, the OR of enabled sticky status bits
+   * - ``mbist_cmd_*``, ``mbist_mem_sel``, ``mbist_chain_si``, ``mbist_chain_so``
+     - out, in
+     - see Memory BIST with repair
+     - clk
+     - memory BIST command bus, memory set and result chain
 
 When ``NUM_TP_CTRL`` or ``NUM_TP_OBS`` is zero, the matching port is one bit wide and
 held low.
@@ -406,6 +414,11 @@ Global registers
      - RO
      - build
      - [15:0] ``NUM_TP_CTRL``, [31:16] ``NUM_TP_OBS``
+   * - 0x0014
+     - ``PARAM4``
+     - RO
+     - build
+     - [4:0] ``NUM_MEMS``, [12:8] ``MBIST_ADDR_WIDTH``, [18:16] ``MBIST_PIPE``
    * - 0x0020
      - ``CTRL``
      - WO
@@ -425,12 +438,12 @@ Global registers
      - ``STICKY``
      - RW1C
      - 0
-     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout
+     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout, [6] memory repaired
    * - 0x0030
      - ``IRQ_EN``
      - RW
      - 0
-     - [5:0] enables, one per ``STICKY`` bit
+     - [6:0] enables, one per ``STICKY`` bit
    * - 0x0034
      - ``ERROR_INFO``
      - RO
@@ -475,7 +488,7 @@ zero.
      - Fields
    * - 0x00
      - ``SESS_CTRL``
-     - [1:0] mode (0 BIST, 1 top-up, 2 diagnostic re-run), [15:8] domain set, [18:16] fill (0 off, 1 hold 1/2, 2 hold 3/4, 3 hold 7/8, 4 hold 15/16), [20] dynamic masking, [30:24] ``INIT``
+     - [1:0] mode (0 BIST, 1 top-up, 2 diagnostic re-run, 3 memory), [15:8] domain set, [18:16] fill (0 off, 1 hold 1/2, 2 hold 3/4, 3 hold 7/8, 4 hold 15/16), [20] dynamic masking, [30:24] ``INIT``
    * - 0x04
      - ``PATTERNS``
      - [23:0] ``N``, patterns in the session
@@ -503,9 +516,15 @@ zero.
    * - 0x34
      - ``DIAG``
      - [2:0] target session, [31:16] target interval (diagnostic re-run only)
+   * - 0x38
+     - ``MBIST``
+     - [1:0] memory mode (0 test, 1 test with repair, 2 repair load), [7:4] algorithm, [11:8] background set (bit 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe) (memory session only)
+   * - 0x3C
+     - ``MEM_SET``
+     - [15:0] memory set, bit ``m`` selects memory ``m`` (memory session only)
 
-Offsets 0x38 and 0x3C are unmapped. Domain bits at or above ``NUM_DOMAINS`` are stored
-and checked at START.
+Domain and memory bits at or above ``NUM_DOMAINS`` and ``NUM_MEMS`` are stored and
+checked at START.
 
 Result records
 --------------
@@ -521,7 +540,7 @@ is cleared when a START passes the configuration check.
      - Fields
    * - 0x00
      - ``RES_STATUS``
-     - [0] ran to its end, [1] an interval failed, [2] the run was aborted or timed out during this session
+     - [0] ran to its end, [1] an interval failed (a memory failed in a memory session), [2] the run was aborted or timed out during this session, [3] a memory was repaired (memory session only)
    * - 0x04
      - ``FAIL_INTERVAL``
      - [15:0] first failing interval
@@ -608,7 +627,7 @@ fields other than mode and ``DIAG`` are not checked.
    * - 4
      - ``SE_POST`` is zero
    * - 5
-     - mode is 3
+     - memory session only: the memory mode is 3
    * - 6
      - ``N`` is zero
    * - 7
@@ -629,6 +648,12 @@ fields other than mode and ``DIAG`` are not checked.
      - re-run only: the target session is at or above ``NUM_SESSIONS``, or its mode is not BIST
    * - 15
      - re-run only: the target interval is at or above the intervals of the target session (1 if its ``K`` is zero, ceil(``N`` / ``K``) otherwise)
+   * - 16
+     - memory session only: the memory set is empty or names a memory at or above ``NUM_MEMS``
+   * - 17
+     - memory test only: the algorithm is above 2
+   * - 18
+     - memory test only: the background set is empty
 
 A session of ``N`` patterns has ``N`` + 1 loads. Load ``j`` applies pattern ``j`` and
 unloads the response to pattern ``j`` - 1. Load 0 unloads whatever the chains held, so
@@ -953,7 +978,7 @@ Test access
 ===========
 
 The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Its IJTAG
-instruction places an IEEE 1687 network of seven segment insertion bits (SIBs) between
+instruction places an IEEE 1687 network of eight segment insertion bits (SIBs) between
 ``tdi`` and ``tdo``, one SIB per register window. An open SIB inserts an access segment
 through which you read or write one word of its window. A bridge performs these accesses
 on the register file, under the same rules as APB.
@@ -985,7 +1010,7 @@ Instructions
    * - 1000
      - IJTAG
      - 1687 network
-     - 7 + 52 per open SIB
+     - 8 + 52 per open SIB
      - see Network
    * - 1111 and every code not listed
      - BYPASS
@@ -1000,13 +1025,13 @@ instruction register holds it while ``trst_n`` is low and from the falling edge 
 Network
 -------
 
-SIB 0 is nearest to ``tdo`` and SIB 6 nearest to ``tdi``. An open SIB inserts its
+SIB 0 is nearest to ``tdo`` and SIB 7 nearest to ``tdi``. An open SIB inserts its
 segment on the ``tdi`` side of its own bit, so the SIB bit leaves ``tdo`` before its
 segment. Read as one number shifted LSB first, the data register holds the sections of
-SIB 0 to SIB 6 from the least significant end. A closed SIB's section is its bit alone,
+SIB 0 to SIB 7 from the least significant end. A closed SIB's section is its bit alone,
 and an open SIB's section is its bit followed by the 52 segment bits above it. With every
-SIB closed, bit ``i`` of the 7-bit register is SIB ``i``. With only SIB 0 open, the
-register has 59 bits: [0] SIB 0, [52:1] segment 0 and [58:53] SIBs 1 to 6.
+SIB closed, bit ``i`` of the 8-bit register is SIB ``i``. With only SIB 0 open, the
+register has 60 bits: [0] SIB 0, [52:1] segment 0 and [59:53] SIBs 1 to 7.
 
 .. list-table::
    :header-rows: 1
@@ -1035,6 +1060,9 @@ register has 59 bits: [0] SIB 0, [52:1] segment 0 and [58:53] SIBs 1 to 6.
    * - 6
      - golden table
      - 0x4000
+   * - 7
+     - memory result windows
+     - 0x6000
 
 A SIB bit captures 1 when the SIB is open and 0 when it is closed. Update-DR opens the
 SIB when its bit holds 1 and closes it otherwise. The path length changes only at
@@ -1287,3 +1315,612 @@ handshake. An abort that becomes pending during the capture window or the raw un
 pattern ``p1`` - 1 lets that raw unload end, and the tail follows. The session has then
 run to its end, so it gets bit 0 and not bit 2, ``STICKY`` gets done with aborted or
 timeout, and the sessions after it are not run.
+
+Memory BIST with repair
+=======================
+
+The block also tests the CUT's embedded SRAMs at speed and repairs them with their spare
+rows and columns. A memory session is one entry of the session list, so a run can mix
+memory and logic sessions in any order and shares the register file, the lock, abort,
+timeout, result records, interrupt, TAP network and reset exit with logic BIST. The usual
+key-on run is a memory session with repair followed by the logic sessions.
+
+The controller ``bdf_mbist_ctrl`` sits in the block on ``clk``. Each memory is placed by
+the integrator inside a collar, ``bdf_mbist_collar``, which is RTL of this IP but sits in
+the CUT beside its memory, clocked by the gated clock of the memory's domain. The block
+broadcasts one operation per ``clk`` cycle to every collar on a command bus. Each collar
+forms its own data, compares what it reads, counts and logs its fails, and allocates its
+spares. Nothing returns to the controller during a pass. After the passes the
+controller reads every collar through a daisy chain, the result chain, into a result
+window per memory in the register file.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large build
+     - Small build
+     - Range
+   * - ``NUM_MEMS``
+     - memories under test, one collar each
+     - 16
+     - 4
+     - 1 to 16
+   * - ``MBIST_ADDR_WIDTH``
+     - address bits of the deepest memory, width of the bus address
+     - 14
+     - 12
+     - 4 to 16
+   * - ``MEM_ADDR_WIDTH``
+     - address bits of memory ``m`` in bits [5m+4:5m], 80 bits
+     - see below
+     - see below
+     - 4 to ``MBIST_ADDR_WIDTH``
+   * - ``MEM_DOMAIN``
+     - clock domain of memory ``m`` in bits [3m+2:3m], 48 bits
+     - see below
+     - see below
+     - 0 to ``NUM_DOMAINS`` - 1
+   * - ``MBIST_PIPE``
+     - register stages of the command bus inside the block
+     - 2
+     - 1
+     - 1 to 4
+
+Entries of ``MEM_ADDR_WIDTH`` and ``MEM_DOMAIN`` at or above ``NUM_MEMS`` are ignored.
+At least one memory must have ``MEM_ADDR_WIDTH`` equal to ``MBIST_ADDR_WIDTH``. An entry
+outside its range fails elaboration in the same way as an illegal configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``MEM_ADDR_WIDTH`` of memories 0, 1, 2, ...
+     - ``MEM_DOMAIN`` of memories 0, 1, 2, ...
+   * - small
+     - 12, 10, 8, 6
+     - 0, 1, 0, 1
+   * - large
+     - 14, 12, 10, 8, 14, 12, 10, 8, 11, 9, 7, 5, 13, 6, 4, 12
+     - 0, 1, 2, 3, 4, 5, 6, 7, 0, 1, 2, 3, 4, 5, 6, 7
+
+Each collar has its own parameters, set by the integrator for its memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Range
+   * - ``BUS_ADDR_WIDTH``
+     - the block's ``MBIST_ADDR_WIDTH``
+     - 4 to 16
+   * - ``ADDR_WIDTH``
+     - word address bits of the memory, the block's ``MEM_ADDR_WIDTH`` entry
+     - 4 to ``BUS_ADDR_WIDTH``
+   * - ``DATA_WIDTH``
+     - bits per word
+     - 4 to 128
+   * - ``COL_MUX``
+     - words per physical row
+     - 1, 2, 4 or 8
+   * - ``READ_LATENCY``
+     - cycles from the read edge to read data
+     - 1 or 2
+   * - ``SPARE_ROWS``
+     - spare rows of the memory
+     - 0 to 4
+   * - ``SPARE_COLS``
+     - spare columns of the memory
+     - 0 to 2
+
+Word address ``a`` of a memory lies in physical row ``r = a >> log2(COL_MUX)`` at mux
+position ``x = a mod COL_MUX``, and bit ``b`` of that word sits in physical column
+``b * COL_MUX + x``. A spare row replaces one physical row (``COL_MUX`` words). A spare
+column replaces one data bit position ``b`` in every word, that is the ``COL_MUX``
+physical columns of that bit. ``ROW_WIDTH`` = ``ADDR_WIDTH`` - log2(``COL_MUX``).
+
+Ports
+-----
+
+The block's memory BIST ports are all on ``clk`` and all registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``mbist_cmd_op``
+     - out
+     - 3
+     - operation, see Command bus
+   * - ``mbist_cmd_addr``
+     - out
+     - ``MBIST_ADDR_WIDTH``
+     - word address of a read or write
+   * - ``mbist_cmd_data``
+     - out
+     - 1
+     - data polarity of a read or write: 0 the background, 1 its inverse
+   * - ``mbist_cmd_background``
+     - out
+     - 2
+     - data background: 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe
+   * - ``mbist_cmd_element``
+     - out
+     - 3
+     - index of the algorithm element
+   * - ``mbist_cmd_pass``
+     - out
+     - 1
+     - 0 test pass, 1 verify pass
+   * - ``mbist_cmd_repair``
+     - out
+     - 1
+     - 1 in a test pass with repair
+   * - ``mbist_mem_sel``
+     - out
+     - ``NUM_MEMS``
+     - memory set of the memory session in progress, zero at every other time
+   * - ``mbist_chain_si``
+     - out
+     - 1
+     - result chain data into collar 0
+   * - ``mbist_chain_so``
+     - in
+     - 1
+     - result chain data from collar ``NUM_MEMS`` - 1
+
+While ``rst_n`` is low, outside memory sessions and in every cycle whose operation is
+NOP, every ``mbist_cmd_*`` field is zero. ``mbist_chain_si`` is zero outside chain
+shifts.
+
+The integrator connects every collar to the bus, bit ``m`` of ``mbist_mem_sel`` to the
+``sel`` input of collar ``m``, ``cut_test_mode`` to every collar's ``test_en``, the
+block's ``rst_n`` (the cold reset, never the CUT's functional reset) to every collar's
+``rst_n``, and ``cut_clk[MEM_DOMAIN[m]]`` to collar ``m``'s ``clk``. The chain runs from
+``mbist_chain_si`` into collar 0, from the ``chain_so`` of collar ``m`` into the
+``chain_si`` of collar ``m`` + 1, and from collar ``NUM_MEMS`` - 1 back to
+``mbist_chain_so``.
+
+.. list-table:: Collar ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - the memory's domain clock, the cold reset
+   * - ``test_en``
+     - in
+     - 1
+     - ``cut_test_mode``
+   * - ``sel``
+     - in
+     - 1
+     - this memory's bit of ``mbist_mem_sel``
+   * - ``cmd_op``, ``cmd_addr``, ``cmd_data``, ``cmd_background``, ``cmd_element``, ``cmd_pass``, ``cmd_repair``
+     - in
+     - as the bus
+     - command bus
+   * - ``chain_si``, ``chain_so``
+     - in, out
+     - 1
+     - result chain
+   * - ``func_ce``, ``func_we``, ``func_addr``, ``func_wdata``
+     - in
+     - 1, 1, ``ADDR_WIDTH``, ``DATA_WIDTH``
+     - the CUT logic's memory port
+   * - ``func_rdata``
+     - out
+     - ``DATA_WIDTH``
+     - read data toward the CUT logic
+   * - ``mem_ce``, ``mem_we``, ``mem_addr``, ``mem_wdata``
+     - out
+     - 1, 1, ``ADDR_WIDTH``, ``DATA_WIDTH``
+     - the memory's port
+   * - ``mem_rdata``
+     - in
+     - ``DATA_WIDTH``
+     - the memory's read data
+   * - ``mem_row_repair_en``, ``mem_row_repair_addr``
+     - out
+     - max(1, ``SPARE_ROWS``), max(1, ``SPARE_ROWS``) * ``ROW_WIDTH``
+     - spare row ``i`` replaces row ``mem_row_repair_addr[i]`` while its enable is high
+   * - ``mem_col_repair_en``, ``mem_col_repair_bit``
+     - out
+     - max(1, ``SPARE_COLS``), max(1, ``SPARE_COLS``) * 7
+     - spare column ``j`` replaces bit ``mem_col_repair_bit[j]`` while its enable is high
+
+The memory is a synchronous single-port SRAM. At a rising edge of its clock with
+``mem_ce`` high it writes ``mem_wdata`` when ``mem_we`` is high and reads otherwise. Read
+data appears ``READ_LATENCY`` edges after the read edge (just after the read edge for 1,
+one edge later for 2) and holds until the next read's data. A read at the edge after a
+write to the same address returns the new data. The repair outputs are driven from the
+collar's applied repair register at every time, in mission mode too.
+
+While ``test_en`` is low the collar connects the functional port to the memory and
+``mem_rdata`` to ``func_rdata``. While ``test_en`` is high it disconnects the functional
+port, drives ``func_rdata`` to zero, and drives ``mem_ce`` only for its own reads and
+writes in a memory session that selects it. In a logic session no collar is selected,
+so every memory is deselected and never an X source.
+
+Command bus
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mbist_cmd_op``
+     - Operation
+     - Fields used
+     - What a collar does
+   * - 0
+     - NOP
+     -
+     - nothing
+   * - 1
+     - WRITE
+     - addr, data, background, element, pass, repair
+     - writes the background word of ``addr``, inverted when ``data`` is 1
+   * - 2
+     - READ
+     - addr, data, background, element, pass, repair
+     - reads ``addr`` and compares it with the background word, inverted when ``data`` is 1
+   * - 3
+     - PASS_START
+     - pass, repair
+     - starts a test or verify pass
+   * - 4
+     - PASS_END
+     - pass, repair
+     - ends the pass, see Repair
+   * - 5
+     - CAPTURE
+     -
+     - loads its chain segment from its registers
+   * - 6
+     - SHIFT
+     -
+     - shifts its chain segment by one bit
+   * - 7
+     - UPDATE
+     -
+     - loads its repair registers from its chain segment
+
+An operation on the bus ports in the cycle after edge ``k`` is taken into every collar's
+command register at edge ``k + 1``, together with ``sel``. A collar performs WRITE, READ,
+PASS_START, PASS_END, CAPTURE and UPDATE only when ``test_en`` and its registered ``sel``
+are high, and SHIFT whenever ``test_en`` is high. It performs a WRITE or READ only when
+``addr`` is below its depth ``2^ADDR_WIDTH``, so a shallower memory idles while the
+controller sweeps the addresses of a deeper one. Every effect of a READ (its compare, fail
+count, fail log and spare allocation) is complete by edge ``k + 8``.
+
+The background bit of bit ``b`` at address ``a`` (row ``r``, physical column ``c``) is
+0 for solid, ``(r + c) mod 2`` for checkerboard, ``r mod 2`` for row stripe and
+``c mod 2`` for column stripe. A WRITE writes every bit as its background bit XOR
+``data``, and a READ expects the same value. Bit ``b`` of the compare result is 1 when
+the bit read differs from the bit expected. A READ whose compare result is not zero is a
+fail.
+
+Algorithms
+----------
+
+The session's algorithm runs once for each background of its background set, in the
+order solid, checkerboard, row stripe, column stripe. Each run is the list of elements
+below. An element sweeps the addresses 0 to ``D`` - 1 upwards (⇑, and ⇕ in this
+implementation) or ``D`` - 1 to 0 downwards (⇓), where ``D`` = 2^``max(MEM_ADDR_WIDTH)``
+over the memories of the session's set, and performs its operations in order at each
+address before moving on. ``w0`` and ``r0`` have ``data`` 0, and ``w1`` and ``r1`` have
+``data`` 1. The element index on the bus counts from 0 in the order given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Algorithm
+     - Elements
+     - Operations per address ``K``
+   * - 0
+     - MATS+
+     - ⇕(w0); ⇑(r0, w1); ⇓(r1, w0)
+     - 5
+   * - 1
+     - March C-
+     - ⇕(w0); ⇑(r0, w1); ⇑(r1, w0); ⇓(r0, w1); ⇓(r1, w0); ⇕(r0)
+     - 10
+   * - 2
+     - March SS
+     - ⇕(w0); ⇑(r0, r0, w0, r0, w1); ⇑(r1, r1, w1, r1, w0); ⇓(r0, r0, w0, r0, w1); ⇓(r1, r1, w1, r1, w0); ⇕(r0)
+     - 22
+
+With ``B`` backgrounds selected, a pass is ``P = B * K * D`` consecutive cycles, each
+with one READ or WRITE on the bus. There is no idle cycle between operations, elements
+or backgrounds.
+
+The table states which fault classes each algorithm detects in every memory and at every
+background. A fault class is detected when every fault of the class gives at least one
+fail. Coupling faults are claimed only between cells of different words. "Read
+destructive" is the deceptive kind, where a read returns the right value and flips the
+cell. A stuck row or column is a set of stuck-at faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault class
+     - MATS+
+     - March C-
+     - March SS
+   * - stuck-at, stuck row, stuck column
+     - detected
+     - detected
+     - detected
+   * - address decoder (an address reaching no cell, another cell, or two cells)
+     - detected
+     - detected
+     - detected
+   * - rising transition (a cell that cannot go from 0 to 1)
+     - detected
+     - detected
+     - detected
+   * - falling transition (a cell that cannot go from 1 to 0)
+     - missed
+     - detected
+     - detected
+   * - inversion coupling (a transition of one cell inverts another)
+     - not claimed
+     - detected
+     - detected
+   * - idempotent coupling (a transition of one cell forces another to a value)
+     - not claimed
+     - detected
+     - detected
+   * - state coupling (one cell in a state forces another to a value)
+     - not claimed
+     - detected
+     - detected
+   * - deceptive read destructive
+     - missed
+     - missed
+     - detected
+
+Sessions
+--------
+
+A memory session has mode 3 in ``SESS_CTRL``. Its ``MBIST`` word selects the memory mode
+(0 test, 1 test with repair, 2 repair load), the algorithm and the background set, and
+its ``MEM_SET`` word the memories. Every other field of a memory session is ignored.
+
+During a memory session ``cut_test_mode`` stays high, the test point enables are zero,
+every ``cut_se`` is low and ``mbist_mem_sel`` holds the memory set. The run domains are
+the domains of the selected memories in a test session and every domain that holds a
+collar in a repair load. Each run domain pulses at every edge from ``E0`` + 2 until the
+session ends, where ``E0`` is the edge at which ``cut_se`` falls. During the chain phase
+of a test session every domain that holds a collar pulses too. A domain that is neither
+never pulses in a memory session.
+
+The bus carries the session's operations in the order below, with NOP in every other
+cycle. The first operation is on the bus in the cycle after edge ``E0`` +
+``MBIST_PIPE`` + 2, and each row follows the previous one with exactly the NOP cycles
+given. ``N`` is ``NUM_MEMS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Session
+     - Operations
+   * - test
+     - PASS_START(test), ``P`` reads and writes, 8 NOP, PASS_END(test), 16 NOP, chain phase
+   * - test with repair
+     - PASS_START(test, repair), ``P`` reads and writes, 8 NOP, PASS_END(test, repair),
+       16 NOP, PASS_START(verify), ``P`` reads and writes, 8 NOP, PASS_END(verify), 16 NOP,
+       chain phase
+   * - chain phase
+     - 4 NOP, CAPTURE, ``256 * N`` SHIFT
+   * - repair load
+     - 4 NOP, ``256 * N`` SHIFT, UPDATE, CAPTURE, ``256 * N`` SHIFT
+
+The chain phase starts at the first of its 4 NOP cycles. From the edge that ends that
+cycle, every domain that holds a collar pulses at every edge until the session ends. The
+session ends 8 cycles after its last SHIFT: the last pulse of every domain is at that
+edge, ``mbist_mem_sel`` clears at the next edge and every ``cut_se`` rises one edge
+later. The next session's lead-in or the exit handshake follows.
+
+Result chain
+------------
+
+Every collar holds a 256-bit segment laid out as its result window (bit ``32w + i`` is
+bit ``i`` of word ``w``), with bit 0 nearest to its ``chain_so``. A SHIFT moves every
+segment one bit toward ``chain_so``: bit ``i`` takes bit ``i + 1`` and bit 255 takes
+``chain_si``. ``chain_so`` is bit 0 through a lockup latch that is open while the
+collar's clock is low.
+
+For a SHIFT on the bus in the cycle after edge ``k``, ``mbist_chain_si`` carries the bit
+that collar 0 takes in the cycle after edge ``k + 1``, every collar shifts at edge
+``k + 2``, and the block samples ``mbist_chain_so`` at edge ``k + 2``. The ``256 * N``
+bits that the block samples in one chain shift are therefore segment bits 0 to 255 of
+collar ``N`` - 1, then of collar ``N`` - 2, and so on to collar 0, and it sends the
+windows on ``mbist_chain_si`` in the same order (window ``N`` - 1 word 0 bit 0 first),
+so after a full shift the segment of collar ``m`` holds window ``m``.
+
+The block writes each received 32-bit word into its window at most 4 cycles after its
+last bit, but only for memories in the session's set and never in the first shift of a
+repair load. The windows of the other memories keep their contents.
+
+CAPTURE loads the segment from the collar's registers: status, fail count, fail log, and
+the shadow and applied repair words. Fields past ``SPARE_ROWS``, ``SPARE_COLS``,
+``ROW_WIDTH`` or the data width are captured as zero. UPDATE loads the applied and the
+shadow repair registers from segment words 5 to 7, ignoring those fields, and clears the
+status, the fail count and the fail log.
+
+Repair
+------
+
+Every collar has an applied repair register, which drives the memory's repair inputs,
+and a shadow repair register. Both are reset by ``rst_n`` only, never by the CUT's
+functional reset, so a repair holds through the exit and in mission mode until the next
+cold reset.
+
+PASS_START of a test pass clears the fail count, the fail log and the analysis state,
+and loads the shadow from the applied register. The spares that the applied register
+uses count as used, and their rows and columns as covered, so a repair from an earlier
+session or from a repair load is kept. PASS_START of a verify pass clears the verify fail
+flag.
+
+During a test pass every fail increments the fail count (saturating at 65535), and the
+first fail of the pass is logged with its address, its lowest failing bit, the element
+and the background. In a test pass with repair, each fail then goes through the
+allocation rule, which writes the shadow only, so the memory runs the whole pass with the
+applied repair in place. During a verify pass a fail sets the verify fail flag and
+nothing else.
+
+PASS_END of a test pass with repair resolves the pending fails, copies the shadow to the
+applied register, and sets the status. PASS_END of a test pass without repair sets the
+status only. PASS_END of a verify pass turns a status of passed or repaired into failed
+after repair when the verify fail flag is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+     - Set by
+   * - 0
+     - not tested
+     - reset, UPDATE
+   * - 1
+     - passed
+     - PASS_END(test) with a fail count of zero
+   * - 2
+     - repaired
+     - PASS_END(test, repair) with fails and no overflow
+   * - 3
+     - unrepairable
+     - PASS_END(test, repair) after an overflow
+   * - 4
+     - failed after repair
+     - PASS_END(verify) with the verify fail flag set, from 1 or 2
+   * - 5
+     - failed
+     - PASS_END(test) without repair with fails
+
+Allocation rule
+~~~~~~~~~~~~~~~
+
+The analysis takes one fail per cycle, and each fail sees every allocation of the fails
+before it. It holds the spare rows and columns already used, and a table of
+``SPARE_ROWS * (SPARE_COLS + 1)`` pending entries, each a row and a set of failing bits.
+``rows_left`` and ``cols_left`` are the spare rows and columns not yet used. New spares
+are taken lowest index first and new pending entries go into the lowest free slot. For a
+fail in row ``r`` with compare result ``f``:
+
+1. If row ``r`` is covered by a spare row, nothing changes.
+2. ``u`` is ``f`` without the bits covered by spare columns. If ``u`` is zero, nothing
+   changes.
+3. ``w`` is ``u`` merged with the bits of the pending entry of row ``r``, if there is one.
+4. Row must-repair: if ``w`` has more bits than ``cols_left``, row ``r`` takes a spare
+   row and its pending entry is freed. Without a spare row left this is an overflow.
+5. Column must-repair: otherwise, a bit ``b`` of ``w`` must take a column when one plus
+   the number of pending entries of other rows that hold ``b`` is more than
+   ``rows_left``. If there are such bits and no more of them than ``cols_left``, each
+   takes a spare column, lowest bit first, and leaves ``w`` and every pending entry.
+   If there are more of them than ``cols_left``, this is an overflow.
+6. Pending: if ``w`` still has bits, it becomes the pending entry of row ``r``, in the
+   entry it already had or in a new one. Without a free entry this is an overflow.
+
+Every pending entry left without bits is freed. After an overflow the analysis makes no
+further change in that pass. At PASS_END of a test pass with repair, the pending entries
+are resolved one at a time in slot order: an entry whose row is now covered or whose bits
+are all covered by columns is dropped, otherwise its row takes a spare row if one is
+left, otherwise its uncovered bits take spare columns, lowest first, if enough are left,
+and otherwise this is an overflow.
+
+Memory registers
+----------------
+
+Memory ``m`` has a result window of 8 words at 0x6000 + 0x20 * ``m``. Windows past
+``NUM_MEMS`` are unmapped. Words 0 to 4 are read-only. Words 5 to 7 are RW while idle and
+are the source of a repair load. Every word resets to zero. When START passes the
+configuration check, words 0 and 1 of every window are cleared, and the repair words
+keep their values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``MEM_STATUS``
+     - [2:0] status, [31:16] fail count of the test pass
+   * - 0x04
+     - ``MEM_FIRST_FAIL``
+     - [15:0] address, [22:16] lowest failing bit, [26:24] element, [29:28] background, [31] a fail was logged
+   * - 0x08, 0x0C, 0x10
+     - ``SHADOW_ROWS_LO``, ``_HI``, ``SHADOW_COLS``
+     - shadow repair word
+   * - 0x14, 0x18, 0x1C
+     - ``APPLIED_ROWS_LO``, ``_HI``, ``APPLIED_COLS``
+     - applied repair word
+
+A repair word is three registers: ``ROWS_LO`` holds spare rows 0 and 1 in [15:0] and
+[31:16], ``ROWS_HI`` spare rows 2 and 3, and ``COLS`` the bit replaced by spare column
+0 in [6:0] and by spare column 1 in [14:8], the row valid bits in [19:16] and the column
+valid bits in [21:20].
+
+A memory session's result record gets ``RES_STATUS`` bit 0 when it ends, bit 2 when it
+is aborted, bit 1 when a memory of its set ends with status 3, 4 or 5, and bit 3 when a
+memory of its set ends repaired. Its other fields stay zero. At the end of the session
+``STICKY.fail`` is set with bit 1, and ``STICKY`` bit 6 with bit 3.
+
+A repair load writes the applied and shadow registers of every selected collar from words
+5 to 7 of its window, and the second chain shift then reads the collars back, so each
+selected window shows status 0 with the loaded repair in both repair words.
+
+Configuration check
+-------------------
+
+A memory session is checked in this order, and its other fields are not checked: code 5
+when the memory mode is 3, code 16 when the memory set is empty or names a memory at or
+above ``NUM_MEMS``, then for the two test modes code 17 when the algorithm is above 2
+and code 18 when the background set is empty.
+
+Abort, timeout and resets
+-------------------------
+
+An abort or timeout in a memory session takes effect at the next cycle, because there
+are no capture pulses to protect. From the edge after the abort becomes pending the
+controller starts no new operation, the operations already in the bus stages still reach
+the collars, and the session ends within ``MBIST_PIPE`` + 16 cycles as a normal session
+ends. The exit handshake follows. The memory contents are then undefined, every applied
+repair register holds the last value that a PASS_END or UPDATE on the bus gave it, and
+window words written before the abort keep their new values. The session gets
+``RES_STATUS`` bit 2 and ``STICKY`` says why, as for a logic session.
+
+``rst_n`` ends a memory session at once. ``cut_test_mode`` falls, so every collar
+reconnects its memory to the functional port, and every collar register including the
+applied repair is cleared. ``trst_n`` and a TAP reset abort a run started through the TAP
+as above.
+
+Timing
+------
+
+The bus and chain ports are single-cycle paths between ``clk`` and the collars' gated
+domain clocks. Every collar register that takes the bus, ``chain_si`` or ``sel`` samples
+one ``clk`` period after the block drives it, and ``mbist_chain_so`` is sampled by the
+block at the same edge at which the collars shift. The block's constraints give these
+ports an output delay of 6.0 ns maximum and 0.5 ns minimum and an input delay of 6.0 ns
+maximum and 0.5 ns minimum on ``mbist_chain_so``, leaving the collars and the wiring the
+rest of the 15.6 ns period. The collar's own constraints mirror them. The clock of a
+memory domain may be delayed against ``clk`` at the block by at most 2.0 ns either way,
+and the integrator must meet that bound so that both sides fit one period. Use
+``MBIST_PIPE`` stages to cross a large die.

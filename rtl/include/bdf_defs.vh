@@ -7,7 +7,7 @@
 localparam [1:0] MODE_BIST = 2'd0;
 localparam [1:0] MODE_TOPUP = 2'd1;
 localparam [1:0] MODE_RERUN = 2'd2;
-localparam [1:0] MODE_RESERVED = 2'd3;
+localparam [1:0] MODE_MEMORY = 2'd3;
 
 // Shift division select
 localparam [1:0] DIV_SEL_2 = 2'd0;
@@ -27,7 +27,7 @@ localparam [7:0] CFG_ERR_SESSION_COUNT = 8'd1;
 localparam [7:0] CFG_ERR_DIV = 8'd2;
 localparam [7:0] CFG_ERR_SE_PRE = 8'd3;
 localparam [7:0] CFG_ERR_SE_POST = 8'd4;
-localparam [7:0] CFG_ERR_MODE = 8'd5;
+localparam [7:0] CFG_ERR_MEM_MODE = 8'd5;
 localparam [7:0] CFG_ERR_PATTERNS = 8'd6;
 localparam [7:0] CFG_ERR_DOMAINS = 8'd7;
 localparam [7:0] CFG_ERR_PULSES = 8'd8;
@@ -38,6 +38,9 @@ localparam [7:0] CFG_ERR_INIT = 8'd12;
 localparam [7:0] CFG_ERR_XSLICE = 8'd13;
 localparam [7:0] CFG_ERR_TARGET = 8'd14;
 localparam [7:0] CFG_ERR_INTERVAL = 8'd15;
+localparam [7:0] CFG_ERR_MEM_SET = 8'd16;
+localparam [7:0] CFG_ERR_ALGORITHM = 8'd17;
+localparam [7:0] CFG_ERR_BACKGROUNDS = 8'd18;
 
 // Sequencer states, visible in STATUS
 localparam [3:0] SEQ_IDLE = 4'd0;
@@ -98,7 +101,7 @@ localparam [3:0] TAP_IR_CAPTURE = 4'b0101;
 localparam integer TAP_IDCODE_WIDTH = 32;
 
 // IJTAG network
-localparam integer TAP_SIB_COUNT = 7;
+localparam integer TAP_SIB_COUNT = 8;
 localparam integer TAP_SIB_INDEX_WIDTH = 3;
 localparam integer TAP_SEGMENT_WIDTH = 52;
 

@@ -12,6 +12,7 @@ localparam [15:0] RM_PARAM0 = 16'h0004;
 localparam [15:0] RM_PARAM1 = 16'h0008;
 localparam [15:0] RM_PARAM2 = 16'h000C;
 localparam [15:0] RM_PARAM3 = 16'h0010;
+localparam [15:0] RM_PARAM4 = 16'h0014;
 localparam [15:0] RM_CTRL = 16'h0020;
 localparam [15:0] RM_RUN_CFG = 16'h0024;
 localparam [15:0] RM_STATUS = 16'h0028;
@@ -35,6 +36,8 @@ localparam [15:0] RM_TP_STRIDE = 16'h0040;
 localparam [15:0] RM_TP_OBS_OFFSET = 16'h0020;
 localparam [15:0] RM_GOLDEN_BASE = 16'h4000;
 localparam [15:0] RM_GOLDEN_STRIDE = 16'h0008;
+localparam [15:0] RM_MEM_BASE = 16'h6000;
+localparam [15:0] RM_MEM_STRIDE = 16'h0020;
 
 // Session entry offsets
 localparam [5:0] RM_SESS_CTRL = 6'h00;
@@ -51,6 +54,8 @@ localparam [5:0] RM_SESS_XSLICE1 = 6'h28;
 localparam [5:0] RM_SESS_XSLICE2 = 6'h2C;
 localparam [5:0] RM_SESS_XSLICE3 = 6'h30;
 localparam [5:0] RM_SESS_DIAG = 6'h34;
+localparam [5:0] RM_SESS_MBIST = 6'h38;
+localparam [5:0] RM_SESS_MEM_SET = 6'h3C;
 
 // Result record offsets
 localparam [4:0] RM_RES_STATUS = 5'h00;
@@ -61,6 +66,18 @@ localparam [4:0] RM_RES_FAIL_SIG_HI = 5'h10;
 localparam [4:0] RM_RES_LAST_SIG_LO = 5'h14;
 localparam [4:0] RM_RES_LAST_SIG_HI = 5'h18;
 localparam [4:0] RM_RES_INTERVALS = 5'h1C;
+
+// Memory result window offsets
+localparam [4:0] RM_MEM_STATUS = 5'h00;
+localparam [4:0] RM_MEM_FIRST_FAIL = 5'h04;
+localparam [4:0] RM_MEM_SHADOW_ROWS_LO = 5'h08;
+localparam [4:0] RM_MEM_SHADOW_ROWS_HI = 5'h0C;
+localparam [4:0] RM_MEM_SHADOW_COLS = 5'h10;
+localparam [4:0] RM_MEM_APPLIED_ROWS_LO = 5'h14;
+localparam [4:0] RM_MEM_APPLIED_ROWS_HI = 5'h18;
+localparam [4:0] RM_MEM_APPLIED_COLS = 5'h1C;
+localparam integer RM_MEM_WORDS = 8;
+localparam integer RM_MEM_FIRST_RW_WORD = 5;
 
 // Identification
 localparam [31:0] RM_ID_VALUE = 32'hBDF0_0100;
@@ -86,7 +103,8 @@ localparam integer RM_STICKY_ABORTED_BIT = 2;
 localparam integer RM_STICKY_TIMEOUT_BIT = 3;
 localparam integer RM_STICKY_CONFIG_ERROR_BIT = 4;
 localparam integer RM_STICKY_HANDSHAKE_TIMEOUT_BIT = 5;
-localparam integer RM_STICKY_WIDTH = 6;
+localparam integer RM_STICKY_MEM_REPAIRED_BIT = 6;
+localparam integer RM_STICKY_WIDTH = 7;
 
 // ERROR_INFO fields
 localparam integer RM_ERROR_CODE_LSB = 0;
@@ -150,10 +168,25 @@ localparam integer RM_DIAG_SESSION_WIDTH = 3;
 localparam integer RM_DIAG_INTERVAL_LSB = 16;
 localparam integer RM_DIAG_INTERVAL_WIDTH = 16;
 
+// Memory session fields
+localparam integer RM_MBIST_MODE_LSB = 0;
+localparam integer RM_MBIST_MODE_WIDTH = 2;
+localparam integer RM_MBIST_ALGORITHM_LSB = 4;
+localparam integer RM_MBIST_ALGORITHM_WIDTH = 4;
+localparam integer RM_MBIST_BACKGROUNDS_LSB = 8;
+localparam integer RM_MBIST_BACKGROUNDS_WIDTH = 4;
+localparam integer RM_MEM_SET_WIDTH = 16;
+
+// PARAM4 fields
+localparam integer RM_PARAM4_NUM_MEMS_LSB = 0;
+localparam integer RM_PARAM4_ADDR_WIDTH_LSB = 8;
+localparam integer RM_PARAM4_PIPE_LSB = 16;
+
 // Result STATUS bits
 localparam integer RM_RES_RAN_BIT = 0;
 localparam integer RM_RES_FAIL_BIT = 1;
 localparam integer RM_RES_ABORTED_BIT = 2;
+localparam integer RM_RES_REPAIRED_BIT = 3;
 
 // Interval and pattern fields
 localparam integer RM_INTERVAL_WIDTH = 16;
