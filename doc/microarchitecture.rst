@@ -194,3 +194,53 @@ which settles within its two stages. A runt pulse on ``bridge_link_rst_n`` can s
 leave each of these registers at either value. The ``clk`` half therefore treats the
 unused state encoding 3 as the acknowledge state when the request is high and as idle
 when it is low, so every combination returns to idle without a reset.
+
+Memory BIST
+===========
+
+``bdf_mbist_ctrl`` runs a memory session for ``bdf_seq``. The sequencer latches the
+session's fields as for any session and pulses ``seq_mb_start`` in place of
+``seq_sess_start``. The shift controller stays idle for the whole session. The
+controller owns the bus stages, the run domains and the result chain, and reads and
+writes the memory result windows of ``bdf_regfile`` through a private port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``seq_mb_start``
+     - seq, ctrl
+     - one-cycle strobe, the session's ``rf_sess_mem_*`` fields are valid and stay valid until ``mb_done``
+   * - ``rf_sess_mem_mode``, ``rf_sess_mem_algorithm``, ``rf_sess_mem_backgrounds``, ``rf_sess_mem_set``
+     - regfile, seq and ctrl
+     - fields of the session selected by ``seq_sess_sel`` (2, 4, 4 and 16 bits)
+   * - ``seq_mb_abort``
+     - seq, ctrl
+     - level, the run's abort is pending
+   * - ``mb_active``
+     - ctrl, shift controller and test points
+     - registered, high from edge ``E0`` (every ``cut_se`` falls) until the edge at which every ``cut_se`` rises again; test point enables are zero meanwhile
+   * - ``mb_domains_run``
+     - ctrl, occ
+     - registered, ``NUM_DOMAINS`` bits ORed into the gate enables, so a bit high after edge ``E`` gives a pulse at ``E + 2``
+   * - ``mb_done``
+     - ctrl, seq
+     - one-cycle strobe in the cycle after ``mb_active`` falls
+   * - ``mb_res_fail``, ``mb_res_repaired``
+     - ctrl, seq
+     - valid with ``mb_done``, the session's ``RES_STATUS`` bits 1 and 3
+   * - ``mb_win_rd_index``, ``mb_win_rd_word``
+     - ctrl, regfile
+     - window read address (memory, word)
+   * - ``rf_win_rdata``
+     - regfile, ctrl
+     - 32-bit word of that address, registered, valid in the next cycle
+   * - ``mb_win_we``, ``mb_win_wr_index``, ``mb_win_wr_word``, ``mb_win_wdata``
+     - ctrl, regfile
+     - window write, one word per cycle, performed at the next edge whatever the lock says
+
+The register file performs a window write from the controller and an APB or bridge
+write to the same word in the same cycle in that order, but the lock refuses every master
+write while a run is busy, so the two never meet.
