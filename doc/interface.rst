@@ -1478,7 +1478,8 @@ The block's memory BIST ports are all on ``clk`` and all registered.
      - result chain data from collar ``NUM_MEMS`` - 1
 
 While ``rst_n`` is low, outside memory sessions and in every cycle whose operation is
-NOP, every ``mbist_cmd_*`` field is zero. ``mbist_chain_si`` is zero outside chain
+NOP, every ``mbist_cmd_*`` field is zero. A field that the operation does not use is zero
+too. ``mbist_chain_si`` is zero outside chain
 shifts.
 
 The integrator connects every collar to the bus, bit ``m`` of ``mbist_mem_sel`` to the
@@ -1709,9 +1710,9 @@ of a test session every domain that holds a collar pulses too. A domain that is 
 never pulses in a memory session.
 
 The bus carries the session's operations in the order below, with NOP in every other
-cycle. The first operation is on the bus in the cycle after edge ``E0`` +
-``MBIST_PIPE`` + 2, and each row follows the previous one with exactly the NOP cycles
-given. ``N`` is ``NUM_MEMS``.
+cycle. The first entry of the list (PASS_START, or the first NOP of a repair load) is on
+the bus in the cycle after edge ``E0`` + ``MBIST_PIPE`` + 2, and each entry follows the
+previous one with exactly the NOP cycles given. ``N`` is ``NUM_MEMS``.
 
 .. list-table::
    :header-rows: 1
@@ -1730,10 +1731,10 @@ given. ``N`` is ``NUM_MEMS``.
      - 4 NOP, ``256 * N`` SHIFT, UPDATE, CAPTURE, ``256 * N`` SHIFT
 
 The chain phase starts at the first of its 4 NOP cycles. From the edge that ends that
-cycle, every domain that holds a collar pulses at every edge until the session ends. The
-session ends 8 cycles after its last SHIFT: the last pulse of every domain is at that
-edge, ``mbist_mem_sel`` clears at the next edge and every ``cut_se`` rises one edge
-later. The next session's lead-in or the exit handshake follows.
+cycle, every domain that holds a collar pulses at every edge until the session ends. For
+a last SHIFT on the bus in the cycle after edge ``k``, the last pulse of every domain is
+at edge ``k`` + 8, ``mbist_mem_sel`` clears at edge ``k`` + 9 and every ``cut_se`` rises
+at edge ``k`` + 10. The next session's lead-in or the exit handshake follows.
 
 Result chain
 ------------
@@ -1899,9 +1900,10 @@ Abort, timeout and resets
 
 An abort or timeout in a memory session takes effect at the next cycle, because there
 are no capture pulses to protect. From the edge after the abort becomes pending the
-controller starts no new operation, the operations already in the bus stages still reach
-the collars, and the session ends within ``MBIST_PIPE`` + 16 cycles as a normal session
-ends. The exit handshake follows. The memory contents are then undefined, every applied
+controller starts no new operation, and the operations already in the ``MBIST_PIPE`` bus
+stages still reach the collars, so the bus carries NOP from ``MBIST_PIPE`` edges later.
+The session then ends as a normal session ends, with the last NOP on the bus counted as
+its last SHIFT, within ``MBIST_PIPE`` + 16 cycles of the abort. The exit handshake follows. The memory contents are then undefined, every applied
 repair register holds the last value that a PASS_END or UPDATE on the bus gave it, and
 window words written before the abort keep their new values. The session gets
 ``RES_STATUS`` bit 2 and ``STICKY`` says why, as for a logic session.
