@@ -1899,11 +1899,12 @@ Abort, timeout and resets
 -------------------------
 
 An abort or timeout in a memory session takes effect at the next cycle, because there
-are no capture pulses to protect. From the edge after the abort becomes pending the
-controller starts no new operation, and the operations already in the ``MBIST_PIPE`` bus
-stages still reach the collars, so the bus carries NOP from ``MBIST_PIPE`` edges later.
-The session then ends as a normal session ends, with the last NOP on the bus counted as
-its last SHIFT, within ``MBIST_PIPE`` + 16 cycles of the abort. The exit handshake follows. The memory contents are then undefined, every applied
+are no capture pulses to protect. With the abort pending from edge ``a`` (the edge that
+accepts an ABORT key write is at most 2 edges earlier), the controller starts no new
+operation from edge ``a`` + 1, and the operations already in the ``MBIST_PIPE`` bus stages
+still reach the collars, so the bus carries NOP from the cycle after edge ``a`` +
+``MBIST_PIPE`` on. The last pulse of every domain is at edge ``a`` + ``MBIST_PIPE`` + 8,
+``mbist_mem_sel`` clears at the next edge and every ``cut_se`` rises one edge later. The exit handshake follows. The memory contents are then undefined, every applied
 repair register holds the last value that a PASS_END or UPDATE on the bus gave it, and
 window words written before the abort keep their new values. The session gets
 ``RES_STATUS`` bit 2 and ``STICKY`` says why, as for a logic session.
