@@ -1652,7 +1652,10 @@ The table states which fault classes each algorithm detects in every memory and 
 background. A fault class is detected when every fault of the class gives at least one
 fail. Coupling faults are claimed only between cells of different words. "Read
 destructive" is the deceptive kind, where a read returns the right value and flips the
-cell. A stuck row or column is a set of stuck-at faults.
+cell. A stuck row or column is a set of stuck-at faults. With a background other than
+solid, MATS+ misses a rising transition in a cell whose background bit is 1, because that
+cell is never read after its last write, and an address reaching two words whose
+background words are complementary.
 
 .. list-table::
    :header-rows: 1
@@ -1666,11 +1669,11 @@ cell. A stuck row or column is a set of stuck-at faults.
      - detected
      - detected
    * - address decoder (an address reaching no cell, another cell, or two cells)
-     - detected
+     - detected with the solid background
      - detected
      - detected
    * - rising transition (a cell that cannot go from 0 to 1)
-     - detected
+     - detected with the solid background
      - detected
      - detected
    * - falling transition (a cell that cannot go from 1 to 0)
@@ -1758,8 +1761,9 @@ last bit, but only for memories in the session's set and never in the first shif
 repair load. The windows of the other memories keep their contents.
 
 CAPTURE loads the segment from the collar's registers: status, fail count, fail log, and
-the shadow and applied repair words. Fields past ``SPARE_ROWS``, ``SPARE_COLS``,
-``ROW_WIDTH`` or the data width are captured as zero. UPDATE loads the applied and the
+the shadow and applied repair words. Entries past ``SPARE_ROWS`` and ``SPARE_COLS``, row
+field bits at or above ``ROW_WIDTH`` and column field bits at or above
+ceil(log2(``DATA_WIDTH``)) are captured as zero. UPDATE loads the applied and the
 shadow repair registers from segment words 5 to 7, ignoring those fields, and clears the
 status, the fail count and the fail log.
 
@@ -1834,7 +1838,7 @@ fail in row ``r`` with compare result ``f``:
    the number of pending entries of other rows that hold ``b`` is more than
    ``rows_left``. If there are such bits and no more of them than ``cols_left``, each
    takes a spare column, lowest bit first, and leaves ``w`` and every pending entry.
-   If there are more of them than ``cols_left``, this is an overflow.
+   Step 4 leaves ``w`` no more bits than ``cols_left``, so there are always enough.
 6. Pending: if ``w`` still has bits, it becomes the pending entry of row ``r``, in the
    entry it already had or in a new one. Without a free entry this is an overflow.
 
@@ -1844,6 +1848,32 @@ are resolved one at a time in slot order: an entry whose row is now covered or w
 are all covered by columns is dropped, otherwise its row takes a spare row if one is
 left, otherwise its uncovered bits take spare columns, lowest first, if enough are left,
 and otherwise this is an overflow.
+
+The rule was compared with an optimal allocation on a memory of 8 rows of 8 bits, with
+the fails presented in address order, one per failing row with all its bits. It finds a
+repair whenever one exists for every map of up to 5 failing cells at one spare row and
+one spare column, and at all three mixes below for every map of up to 4 whole failing
+rows and columns with up to 2 further failing cells. No repairable map overflows during
+the pass. Every shortfall comes from the end-of-pass resolution, which gives the spare
+rows to pending entries in slot order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spares (rows, columns)
+     - Repairable maps of up to 5 cells missed
+     - Smallest case missed
+   * - 1, 1
+     - none
+     -
+   * - 1, 2
+     - 423,360 of 3,952,432 (10.7%)
+     - rows 0 and 1 fail in bits 0 and 1, row 2 in bits 2 and 3: the row goes to row 0,
+       where row 2 with columns 0 and 1 would repair it
+   * - 2, 1
+     - 454,720 of 3,952,432 (11.5%)
+     - rows 0 and 1 fail in bit 0, row 2 in bit 1, row 3 in bit 2: the rows go to rows 0
+       and 1, where column 0 with rows 2 and 3 would repair it
 
 Memory registers
 ----------------
@@ -1880,7 +1910,8 @@ valid bits in [21:20].
 
 A memory session's result record gets ``RES_STATUS`` bit 0 when it ends, bit 2 when it
 is aborted, bit 1 when a memory of its set ends with status 3, 4 or 5, and bit 3 when a
-memory of its set ends repaired. Its other fields stay zero. At the end of the session
+memory of its set ends repaired. Bits 1 and 3 come from the status words that the
+session's chain shift writes, so an abort before that shift leaves them zero. Its other fields stay zero. At the end of the session
 ``STICKY.fail`` is set with bit 1, and ``STICKY`` bit 6 with bit 3.
 
 A repair load writes the applied and shadow registers of every selected collar from words

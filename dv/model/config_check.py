@@ -1,6 +1,7 @@
 # Configuration check at START
 
-from .regs import MODE_BIST, MODE_RERUN, MODE_TOPUP, Session, as_globals, as_session
+from .regs import (MEM_MODE_LOAD, MODE_BIST, MODE_MEMORY, MODE_RERUN, MODE_TOPUP, Session,
+                   as_globals, as_session)
 
 OK = 0
 SESSIONS_RANGE = 1
@@ -8,6 +9,7 @@ DIV_SELECT = 2
 SE_PRE_ZERO = 3
 SE_POST_ZERO = 4
 MODE = 5
+MEM_MODE = 5
 PATTERNS_ZERO = 6
 DOMAIN_SET = 7
 PULSE_PROGRAM = 8
@@ -18,8 +20,12 @@ INIT = 12
 XSLICE = 13
 RERUN_TARGET = 14
 RERUN_INTERVAL = 15
+MEM_SET = 16
+ALGORITHM = 17
+BACKGROUNDS = 18
 
-RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP, MODE_RERUN)
+RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP, MODE_RERUN, MODE_MEMORY)
+MEM_ALGORITHMS = 3
 
 MAX_SLOTS = 16
 MAX_INIT = 64
@@ -62,6 +68,8 @@ def check_session(session, params, modes=RUNNABLE_MODES, sessions=()):
     # Check mode
     if s.mode not in modes:
         return MODE
+    if s.mode == MODE_MEMORY:
+        return _check_memory(s, params)
 
     # Check a re-run on the fields of its target
     if s.mode == MODE_RERUN:
@@ -77,6 +85,22 @@ def check_session(session, params, modes=RUNNABLE_MODES, sessions=()):
             return RERUN_INTERVAL
         return OK
     return _check_fields(s, params)
+
+
+def _check_memory(s, params):
+    # Check memory mode and set
+    if s.mbist_mode == 3:
+        return MEM_MODE
+    if s.mem_set == 0 or s.mem_set >> params["NUM_MEMS"]:
+        return MEM_SET
+
+    # Check algorithm and backgrounds of a test
+    if s.mbist_mode != MEM_MODE_LOAD:
+        if s.algorithm >= MEM_ALGORITHMS:
+            return ALGORITHM
+        if s.backgrounds == 0:
+            return BACKGROUNDS
+    return OK
 
 
 def _check_fields(s, params):

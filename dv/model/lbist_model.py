@@ -110,6 +110,7 @@ class RunResult:
     records: List[ResultRecord] = field(default_factory=list)
     sessions: List[SessionResult] = field(default_factory=list)
     entered_test_mode: bool = False
+    windows: Optional[List[List[int]]] = None
 
     @property
     def error_info(self):
@@ -129,9 +130,10 @@ def interval_ends(patterns, checkpoint):
 class LbistModel:
     """Whole-run model: stimulus, capture through a CUT object, compaction and results."""
 
-    def __init__(self, params, modes=config_check.RUNNABLE_MODES):
+    def __init__(self, params, modes=config_check.RUNNABLE_MODES, mbist=None):
         self.params = dict(params)
         self.modes = tuple(modes)
+        self.mbist = mbist
         p = self.params
         for name, (low, high) in PARAMETER_RANGES.items():
             if name not in p:
@@ -535,8 +537,10 @@ class LbistModel:
         abort is None or (session, last_load, source) with source "key", "tap" or
         "timeout": the abort takes effect after load last_load of that session (-1 for
         its lead-in). In a re-run session last_load counts the re-run's own patterns, and
-        the abort takes effect after the raw unload of that pattern. prior is the RunResult of an earlier run whose records survive a
-        failed check. With compare False the goldens are not read and no interval fails.
+        the abort takes effect after the raw unload of that pattern. In a memory session
+        last_load is the first bus cycle, counted from the session's first operation, that
+        carries no operation (-1 and 0 for none at all). prior is the RunResult of an
+        earlier run whose records survive a failed check. With compare False the goldens are not read and no interval fails.
         """
         run = as_globals(run)
         sessions = [as_session(s) for s in sessions]
@@ -551,14 +555,20 @@ class LbistModel:
             result.error_code, result.error_session = code, session_index
             return result
 
-        # Sessions in order, records cleared by the passing check
+        # Sessions in order, records and memory results cleared by the passing check
         result.records = [ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
         result.entered_test_mode = True
+        if self.mbist is not None:
+            self.mbist.start()
         for index in range(run.sessions):
             last_load = None
             if abort is not None and abort[0] == index:
                 last_load = abort[1]
-            if sessions[index].mode == regs.MODE_RERUN:
+            if sessions[index].mode == regs.MODE_MEMORY:
+                outcome = self.simulate_memory_session(index, sessions[index], last_load)
+                if outcome.record.repaired:
+                    result.sticky |= regs.STICKY_MEM_REPAIRED
+            elif sessions[index].mode == regs.MODE_RERUN:
                 outcome = self.simulate_rerun(index, run, sessions[index], sessions, cut,
                                               last_load, keep_trace=keep_trace)
             else:
@@ -575,7 +585,22 @@ class LbistModel:
                     else regs.STICKY_ABORTED
                 break
         result.sticky |= regs.STICKY_DONE
+        if self.mbist is not None:
+            result.windows = [list(window) for window in self.mbist.windows]
         return result
+
+    def simulate_memory_session(self, index, session, stop_cycle=None):
+        """Run a memory session on the model's collars. stop_cycle, counted from the
+        session's first bus operation, is the first cycle that carries no operation after
+        an abort or timeout."""
+        if self.mbist is None:
+            raise ValueError(f"session {index} is a memory session, but the model has no memories")
+        if stop_cycle is not None:
+            stop_cycle = max(0, stop_cycle)
+        outcome = self.mbist.run_session(as_session(session), stop_cycle)
+        record = ResultRecord(ran=outcome.ran, aborted=outcome.aborted, fail=outcome.fail,
+                              repaired=outcome.repaired)
+        return SessionResult(index, record, [], [], 0, outcome)
 
     def abort_result(self, run, sessions, cut, session, last_load, source="key", keep_trace=False):
         """Expected outcome of an abort that takes effect after load last_load of a session."""
@@ -598,7 +623,7 @@ class LbistModel:
         code, index = config_check.check(run, sessions, self.params, self.modes)
         if code:
             raise ValueError(f"configuration check fails with code {code} in session {index}")
-        return [[] if sessions[i].mode == regs.MODE_RERUN else
+        return [[] if sessions[i].mode in (regs.MODE_RERUN, regs.MODE_MEMORY) else
                 self.simulate_session(i, run, sessions[i], cut, compare=False,
                                       keep_trace=False).signatures
                 for i in range(run.sessions)]

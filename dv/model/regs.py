@@ -13,6 +13,7 @@ PARAM0 = 0x0004
 PARAM1 = 0x0008
 PARAM2 = 0x000C
 PARAM3 = 0x0010
+PARAM4 = 0x0014
 CTRL = 0x0020
 RUN_CFG = 0x0024
 STATUS = 0x0028
@@ -37,6 +38,8 @@ MASK_SEED_LO = 0x1C
 MASK_SEED_HI = 0x20
 XSLICE0 = 0x24
 DIAG = 0x34
+MBIST = 0x38
+MEM_SET = 0x3C
 
 # Result record words
 RESULT_BASE = 0x0800
@@ -57,6 +60,23 @@ TP_CTRL_BASE = 0x3000
 TP_OBS_BASE = 0x3020
 TP_STRIDE = 0x40
 GOLDEN_BASE = 0x4000
+MEM_BASE = 0x6000
+MEM_STRIDE = 0x20
+
+# Memory result window words
+MEM_STATUS = 0x00
+MEM_FIRST_FAIL = 0x04
+SHADOW_ROWS_LO = 0x08
+SHADOW_ROWS_HI = 0x0C
+SHADOW_COLS = 0x10
+APPLIED_ROWS_LO = 0x14
+APPLIED_ROWS_HI = 0x18
+APPLIED_COLS = 0x1C
+MEM_WINDOW_WORDS = 8
+MEM_FIRST_RW_WORD = 5
+MEM_WINDOW_NAMES = ("MEM_STATUS", "MEM_FIRST_FAIL", "SHADOW_ROWS_LO", "SHADOW_ROWS_HI",
+                    "SHADOW_COLS", "APPLIED_ROWS_LO", "APPLIED_ROWS_HI", "APPLIED_COLS")
+REPAIR_COLS_WRITABLE = 0x7F | 0x7F << 8 | 0xF << 16 | 0x3 << 20
 
 # STICKY and IRQ_EN bits
 STICKY_DONE = 1 << 0
@@ -65,7 +85,9 @@ STICKY_ABORTED = 1 << 2
 STICKY_TIMEOUT = 1 << 3
 STICKY_CONFIG_ERROR = 1 << 4
 STICKY_HANDSHAKE_TIMEOUT = 1 << 5
-STICKY_MASK = 0x3F
+STICKY_MEM_REPAIRED = 1 << 6
+STICKY_MASK = 0x7F
+STICKY_WIDTH = 7
 
 # STATUS fields
 STATUS_BUSY = 1 << 0
@@ -86,6 +108,12 @@ ABORT_TIMEOUT = 3
 MODE_BIST = 0
 MODE_TOPUP = 1
 MODE_RERUN = 2
+MODE_MEMORY = 3
+
+# Memory modes of a memory session
+MEM_MODE_TEST = 0
+MEM_MODE_REPAIR = 1
+MEM_MODE_LOAD = 2
 
 DIV_VALUES = {0: 2, 1: 4, 2: 8}
 FILL_HOLD = {0: None, 1: "1/2", 2: "3/4", 3: "7/8", 4: "15/16"}
@@ -136,6 +164,17 @@ def _param_words(params):
     }
 
 
+def _param4_word(params):
+    return _memory_param(params, "NUM_MEMS") | _memory_param(params, "MBIST_ADDR_WIDTH") << 8 \
+        | _memory_param(params, "MBIST_PIPE") << 16
+
+
+def _memory_param(params, name):
+    if name not in params:
+        raise KeyError(f"block parameter {name} is missing, the memory BIST registers need it")
+    return params[name]
+
+
 def _session_register(offset, session, params):
     width = params["PRPG_WIDTH"]
     writable = {
@@ -149,6 +188,8 @@ def _session_register(offset, session, params):
         MASK_SEED_LO: bits(min(32, width)),
         MASK_SEED_HI: bits(max(0, width - 32)),
         DIAG: bits(3) | bits(16) << 16,
+        MBIST: bits(2) | bits(4) << 4 | bits(4) << 8,
+        MEM_SET: bits(16),
     }
     for word in range(4):
         writable[XSLICE0 + 4 * word] = (XSLICE_INDEX_MASK | XSLICE_VALID) * 0x10001
@@ -156,7 +197,7 @@ def _session_register(offset, session, params):
         SESS_CTRL: "SESS_CTRL", PATTERNS: "PATTERNS", RESEED: "RESEED",
         CHECKPOINT: "CHECKPOINT", BASES: "BASES", PULSE_COUNT: "PULSE_COUNT",
         PULSE_START: "PULSE_START", MASK_SEED_LO: "MASK_SEED_LO",
-        MASK_SEED_HI: "MASK_SEED_HI", DIAG: "DIAG",
+        MASK_SEED_HI: "MASK_SEED_HI", DIAG: "DIAG", MBIST: "MBIST", MEM_SET: "MEM_SET",
     }
     for word in range(4):
         names[XSLICE0 + 4 * word] = f"XSLICE{word}"
@@ -191,12 +232,14 @@ def lookup(address, params):
         RUN_CFG: Register("RUN_CFG", RW, 0, bits(4)),
         STATUS: Register("STATUS", RO, 0, 0),
         STICKY: Register("STICKY", RW1C, 0, STICKY_MASK),
-        IRQ_EN: Register("IRQ_EN", RW, 0, bits(6)),
+        IRQ_EN: Register("IRQ_EN", RW, 0, bits(STICKY_WIDTH)),
         ERROR_INFO: Register("ERROR_INFO", RO, 0, 0),
         PATTERN_LIVE: Register("PATTERN_LIVE", RO, 0, 0),
         SHIFT_CFG: Register("SHIFT_CFG", RW, 0x0110, bits(2) | bits(4) << 4 | bits(4) << 8),
         TIMEOUT: Register("TIMEOUT", RW, 0, bits(24)),
     }
+    if address == PARAM4:
+        return Register("PARAM4", RO, _param4_word(p), 0)
     if address < SESSION_BASE:
         return globals_map.get(address)
 
@@ -244,6 +287,18 @@ def lookup(address, params):
             return None
         return Register(f"SESSION{session}.{kind}{word}", RW, 0, bits(min(32, points)), session)
 
+    # Memory result windows
+    if address >= MEM_BASE:
+        memory, offset = divmod(address - MEM_BASE, MEM_STRIDE)
+        if memory >= _memory_param(p, "NUM_MEMS"):
+            return None
+        word = offset // 4
+        name = f"MEM{memory}.{MEM_WINDOW_NAMES[word]}"
+        if word < MEM_FIRST_RW_WORD:
+            return Register(name, RO, 0, 0, memory)
+        writable = REPAIR_COLS_WRITABLE if offset == APPLIED_COLS else bits(32)
+        return Register(name, RW, 0, writable, memory)
+
     # Golden table
     entry, offset = divmod(address - GOLDEN_BASE, 8)
     if entry >= p["GOLDEN_DEPTH"]:
@@ -255,7 +310,11 @@ def lookup(address, params):
 
 
 def in_golden_window(address):
-    return (address & 0xFFFC) >= GOLDEN_BASE
+    return GOLDEN_BASE <= (address & 0xFFFC) < MEM_BASE
+
+
+def mem_window_address(memory, offset=0):
+    return MEM_BASE + MEM_STRIDE * memory + offset
 
 
 # Configuration records
@@ -284,6 +343,10 @@ class Session:
     tp_ctrl: int = 0
     tp_obs: int = 0
     channel_words: Optional[List[List[int]]] = None
+    mbist_mode: int = 0
+    algorithm: int = 0
+    backgrounds: int = 0
+    mem_set: int = 0
 
     def domain_list(self):
         return [d for d in range(8) if (self.domains >> d) & 1]
@@ -306,6 +369,9 @@ class Session:
             MASK_SEED_LO: self.mask_seed & bits(min(32, width)),
             MASK_SEED_HI: _hi(self.mask_seed, width),
             DIAG: (self.diag_session & 7) | (self.diag_interval & bits(16)) << 16,
+            MBIST: (self.mbist_mode & 3) | (self.algorithm & 0xF) << 4
+            | (self.backgrounds & 0xF) << 8,
+            MEM_SET: self.mem_set & bits(16),
         }
         for d in range(8):
             if not 1 <= self.pulse_count[d] <= 4:
@@ -345,6 +411,8 @@ class Session:
             xslices=xslices,
             diag_session=_field(get(DIAG), 0, 3), diag_interval=_field(get(DIAG), 16, 16),
             tp_ctrl=tp_ctrl, tp_obs=tp_obs,
+            mbist_mode=_field(get(MBIST), 0, 2), algorithm=_field(get(MBIST), 4, 4),
+            backgrounds=_field(get(MBIST), 8, 4), mem_set=_field(get(MEM_SET), 0, 16),
         )
 
 
@@ -409,7 +477,7 @@ def global_writes(run, params):
         (RUN_CFG, run.sessions & 0xF),
         (SHIFT_CFG, run.shift_cfg()),
         (TIMEOUT, run.timeout & bits(24)),
-        (IRQ_EN, run.irq_en & bits(6)),
+        (IRQ_EN, run.irq_en & bits(STICKY_WIDTH)),
     ]
     for index, seed in enumerate(run.seeds[:params["NUM_SEEDS"]]):
         writes += wide_writes(SEED_BASE, index, seed, params["PRPG_WIDTH"])
@@ -434,11 +502,12 @@ class ResultRecord:
     fail_signature: int = 0
     last_signature: int = 0
     intervals: int = 0
+    repaired: bool = False
 
     def words(self):
         """The eight record words in address order."""
         return [
-            int(self.ran) | int(self.fail) << 1 | int(self.aborted) << 2,
+            int(self.ran) | int(self.fail) << 1 | int(self.aborted) << 2 | int(self.repaired) << 3,
             self.fail_interval & bits(16),
             self.fail_pattern & bits(24),
             self.fail_signature & bits(32),
@@ -456,7 +525,7 @@ class ResultRecord:
             ran=bool(words[0] & 1), fail=bool(words[0] & 2), aborted=bool(words[0] & 4),
             fail_interval=words[1] & bits(16), fail_pattern=words[2] & bits(24),
             fail_signature=words[3] | words[4] << 32, last_signature=words[5] | words[6] << 32,
-            intervals=words[7] & bits(16),
+            intervals=words[7] & bits(16), repaired=bool(words[0] & 8),
         )
 
 

@@ -4,12 +4,12 @@ import numpy as np
 import pytest
 
 from dv.model import config_check, regs
-from dv.model.build_params import SMALL_BUILD
+from dv.model.build_params import LARGE_MEMORIES, SMALL_BUILD
 from dv.model.regs import Globals, ResultRecord, Session
 
 LARGE_BUILD = dict(NUM_CHAINS=512, MAX_CHAIN_LEN=1024, NUM_CHANNELS=16, NUM_DOMAINS=8,
                    PRPG_WIDTH=64, MISR_WIDTH=64, NUM_SESSIONS=8, NUM_SEEDS=32, GOLDEN_DEPTH=256,
-                   NUM_TP_CTRL=64, NUM_TP_OBS=64)
+                   NUM_TP_CTRL=64, NUM_TP_OBS=64, **LARGE_MEMORIES)
 
 
 def progress(message):
@@ -29,7 +29,7 @@ def test_global_registers():
     for address, (name, access, reset) in expected.items():
         register = regs.lookup(address, SMALL_BUILD)
         assert (register.name, register.access, register.reset) == (name, access, reset)
-    for address in (0x0014, 0x0018, 0x001C, 0x003C, 0x0048, 0x0100, 0x03FC):
+    for address in (0x0018, 0x001C, 0x003C, 0x0048, 0x0100, 0x03FC):
         assert regs.lookup(address, SMALL_BUILD) is None, f"{address:#06x} should be unmapped"
     assert regs.lookup(0x0026, SMALL_BUILD).name == "RUN_CFG"
     assert regs.START_KEY == int.from_bytes(b"STRT", "big")
@@ -42,6 +42,8 @@ def test_parameter_words():
     assert regs.lookup(0x0008, SMALL_BUILD).reset == 0x20200100
     assert regs.lookup(0x000C, SMALL_BUILD).reset == 0x00200804
     assert regs.lookup(0x0010, SMALL_BUILD).reset == 0x00100010
+    assert regs.lookup(0x0014, SMALL_BUILD).reset == 0x00010C04
+    assert regs.lookup(0x0014, LARGE_BUILD).reset == 0x00020E10
     assert regs.lookup(0x0004, LARGE_BUILD).reset == 0x08100200
     assert regs.lookup(0x000C, LARGE_BUILD).reset == 0x01002008
 
@@ -49,7 +51,8 @@ def test_parameter_words():
 def test_windows_follow_parameters():
     p = SMALL_BUILD
     assert regs.lookup(0x0400 + 0x40 * 3 + 0x34, p).name == "SESSION3.DIAG"
-    assert regs.lookup(0x0400 + 0x40 * 3 + 0x38, p) is None
+    assert regs.lookup(0x0400 + 0x40 * 3 + 0x38, p).name == "SESSION3.MBIST"
+    assert regs.lookup(0x0400 + 0x40 * 3 + 0x3C, p).name == "SESSION3.MEM_SET"
     assert regs.lookup(0x0400 + 0x40 * 4, p) is None
     assert regs.lookup(0x0800 + 0x20 * 3 + 0x1C, p).access == "RO"
     assert regs.lookup(0x0800 + 0x20 * 4, p) is None
@@ -66,6 +69,7 @@ def test_windows_follow_parameters():
     assert regs.lookup(0x2000 + 4 * 16, LARGE_BUILD) is None
     assert regs.lookup(0x1004, LARGE_BUILD).writable == 0xFFFFFFFF
     assert regs.in_golden_window(0x4000) and not regs.in_golden_window(0x3FFC)
+    assert not regs.in_golden_window(0x6000)
 
 
 def test_writable_bits_of_session_words():
@@ -76,6 +80,31 @@ def test_writable_bits_of_session_words():
     assert regs.lookup(base + 0x24, p).writable == 0x9FFF9FFF
     assert regs.lookup(base + 0x20, p).writable == 0
     assert regs.lookup(base + 0x20, LARGE_BUILD).writable == 0xFFFFFFFF
+    assert regs.lookup(base + 0x38, p).writable == 0x00000FF3
+    assert regs.lookup(base + 0x3C, p).writable == 0x0000FFFF
+
+
+def test_memory_windows():
+    p = SMALL_BUILD
+    for word, name in enumerate(("MEM_STATUS", "MEM_FIRST_FAIL", "SHADOW_ROWS_LO",
+                                 "SHADOW_ROWS_HI", "SHADOW_COLS")):
+        register = regs.lookup(0x6000 + 0x20 * 3 + 4 * word, p)
+        assert (register.name, register.access, register.reset) == (f"MEM3.{name}", "RO", 0)
+    for word, (name, writable) in enumerate((("APPLIED_ROWS_LO", 0xFFFFFFFF),
+                                             ("APPLIED_ROWS_HI", 0xFFFFFFFF),
+                                             ("APPLIED_COLS", 0x003F7F7F))):
+        register = regs.lookup(0x6000 + 0x14 + 4 * word, p)
+        assert (register.name, register.access, register.writable) == (f"MEM0.{name}", "RW", writable)
+    assert regs.lookup(0x6000 + 0x20 * 4, p) is None
+    assert regs.lookup(0x6000 + 0x20 * 15 + 0x1C, LARGE_BUILD).name == "MEM15.APPLIED_COLS"
+    assert regs.lookup(0x6000 + 0x20 * 16, LARGE_BUILD) is None
+    assert regs.lookup(0x5FFC, LARGE_BUILD) is None
+    assert regs.lookup(0x0030, p).writable == 0x7F
+    assert regs.lookup(0x002C, p).writable == 0x7F
+    record = ResultRecord(ran=True, repaired=True)
+    assert record.words()[0] == 0x9
+    assert ResultRecord.from_words(record.words()) == record
+    progress("memory windows, PARAM4, STICKY bit 6 and RES_STATUS bit 3 mapped")
 
 
 def random_session(rng):
@@ -89,7 +118,9 @@ def random_session(rng):
         pulse_start=[int(v) for v in rng.integers(0, 16, 8)],
         mask_seed=int(rng.integers(0, 1 << 62)),
         xslices=[int(v) if rng.integers(0, 2) else None for v in rng.integers(0, 8192, 8)],
-        diag_session=int(rng.integers(0, 8)), diag_interval=int(rng.integers(0, 1 << 16)))
+        diag_session=int(rng.integers(0, 8)), diag_interval=int(rng.integers(0, 1 << 16)),
+        mbist_mode=int(rng.integers(0, 4)), algorithm=int(rng.integers(0, 16)),
+        backgrounds=int(rng.integers(0, 16)), mem_set=int(rng.integers(0, 1 << 16)))
 
 
 def test_session_words_round_trip():
@@ -151,7 +182,7 @@ CASES = [
     ("DIV select 3", lambda r, s: setattr(r, "div_sel", 3), (2, 0)),
     ("SE_PRE zero", lambda r, s: setattr(r, "se_pre", 0), (3, 0)),
     ("SE_POST zero", lambda r, s: setattr(r, "se_post", 0), (4, 0)),
-    ("mode 3", lambda r, s: setattr(s[1], "mode", 3), (5, 1)),
+    ("memory session without memories", lambda r, s: setattr(s[1], "mode", 3), (16, 1)),
     ("top-up", lambda r, s: setattr(s[0], "mode", 1), (0, 0)),
     ("re-run of session 0", lambda r, s: setattr(s[1], "mode", 2), (0, 0)),
     ("no patterns", lambda r, s: setattr(s[1], "patterns", 0), (6, 1)),
@@ -194,3 +225,38 @@ def test_top_up_init_code_order():
     assert config_check.check_session(session, SMALL_BUILD) == 11
     assert config_check.seeds_used(Session(patterns=10, reseed=3)) == 4
     assert config_check.interval_count(Session(patterns=10, checkpoint=0)) == 1
+
+
+MEMORY_CASES = [
+    ("test of memory 0", dict(), 0),
+    ("test with repair of every memory", dict(mbist_mode=1, mem_set=0xF), 0),
+    ("memory mode 3", dict(mbist_mode=3), 5),
+    ("memory mode 3 before an empty set", dict(mbist_mode=3, mem_set=0), 5),
+    ("empty memory set", dict(mem_set=0), 16),
+    ("memory 4 of 4", dict(mem_set=0b10001), 16),
+    ("empty set before a bad algorithm", dict(mem_set=0, algorithm=3), 16),
+    ("algorithm 3", dict(algorithm=3), 17),
+    ("algorithm 15 with repair", dict(mbist_mode=1, algorithm=15), 17),
+    ("algorithm before backgrounds", dict(algorithm=4, backgrounds=0), 17),
+    ("no background", dict(backgrounds=0), 18),
+    ("repair load ignores algorithm and backgrounds", dict(mbist_mode=2, algorithm=9, backgrounds=0), 0),
+    ("repair load with an empty set", dict(mbist_mode=2, mem_set=0), 16),
+    ("logic fields are not checked", dict(patterns=0, domains=0, fill=7), 0),
+]
+
+
+@pytest.mark.parametrize("name,fields,code", MEMORY_CASES, ids=[case[0] for case in MEMORY_CASES])
+def test_memory_session_codes(name, fields, code):
+    values = dict(mode=3, mbist_mode=0, algorithm=2, backgrounds=0b1111, mem_set=1)
+    values.update(fields)
+    session = Session(**values)
+    assert config_check.check_session(session, SMALL_BUILD) == code
+    run = Globals(sessions=2)
+    sessions = [Session(domains=1, patterns=4), session]
+    assert config_check.check(run, sessions, SMALL_BUILD) == ((code, 1) if code else (0, 0))
+    progress(f"{name}: code {code}")
+
+
+def test_rerun_of_a_memory_session():
+    sessions = [Session(mode=3, mem_set=1, backgrounds=1), Session(mode=2, diag_session=0)]
+    assert config_check.check(Globals(sessions=2), sessions, SMALL_BUILD) == (14, 1)

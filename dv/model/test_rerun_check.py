@@ -36,8 +36,11 @@ def set_target_field(name, value):
 
 
 CASES = [
-    ("mode 3 before the target", lambda r, s: (setattr(s[1], "mode", 3),
-                                               setattr(s[1], "diag_session", 7)), (5, 1)),
+    ("memory mode 3 before the target", lambda r, s: (setattr(s[1], "mode", 3),
+                                                      setattr(s[1], "mbist_mode", 3),
+                                                      setattr(s[1], "diag_session", 7)), (5, 1)),
+    ("memory session ignores its target", lambda r, s: (setattr(s[1], "mode", 3),
+                                                        setattr(s[1], "diag_session", 7)), (16, 1)),
     ("target past NUM_SESSIONS", lambda r, s: setattr(s[1], "diag_session", 4), (14, 1)),
     ("target 7", lambda r, s: setattr(s[1], "diag_session", 7), (14, 1)),
     ("target is top-up", lambda r, s: setattr(s[1], "diag_session", 2), (14, 1)),
