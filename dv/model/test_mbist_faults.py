@@ -97,8 +97,8 @@ def instances(fault_class, geometry):
 # Specification table: detected, missed or not claimed per algorithm
 CLAIMS = {
     "stuck-at, stuck row, stuck column": ("detected", "detected", "detected"),
-    "address decoder": ("detected", "detected", "detected"),
-    "rising transition": ("detected", "detected", "detected"),
+    "address decoder": ("solid", "detected", "detected"),
+    "rising transition": ("solid", "detected", "detected"),
     "falling transition": ("missed", "detected", "detected"),
     "inversion coupling": (None, "detected", "detected"),
     "idempotent coupling": (None, "detected", "detected"),
@@ -112,21 +112,12 @@ MISSED_INSTANCES = {
     "deceptive read destructive": ([Fault("read_destructive", cell=(0, 0))], 0),
 }
 
-# Claims of the table that fault injection contradicts
-KNOWN_WRONG = {
-    ("rising transition", 0): "known issue: MATS+ misses a rising transition fault in a cell "
-    "whose background bit is 1, because its last write to 1 is never read",
-    ("address decoder", 0): "known issue: MATS+ misses an address reaching two cells when the "
-    "two words have complementary background words",
-}
 
 
 def case_param(fault_class, algorithm, background):
     name = f"{fault_class.split(',')[0].replace(' ', '_')}-{ALGORITHMS[algorithm][0]}-" \
         f"{BACKGROUND_NAMES[background].replace(' ', '_')}"
-    reason = KNOWN_WRONG.get((fault_class, algorithm)) if background else None
-    marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
-    return pytest.param(fault_class, algorithm, background, id=name, marks=marks)
+    return pytest.param(fault_class, algorithm, background, id=name)
 
 
 CASES = [case_param(fault_class, algorithm, background)
@@ -145,6 +136,14 @@ def test_fault_class_claim(fault_class, algorithm, background):
             assert fails(algorithm, background, geometry, faults, initial) == 0, \
                 f"{name}: the listed instance {faults} gives a fail"
         progress(f"{name}: listed instance missed as claimed")
+        return
+    # Detected with the solid background only: another background misses some instance
+    if claim == "solid" and background != 0:
+        missed = [(faults, initial) for geometry in GEOMETRIES
+                  for faults in instances(fault_class, geometry) for initial in (0, 1, 7)
+                  if fails(algorithm, background, geometry, faults, initial) == 0]
+        assert missed, f"{name}: every instance detected, but the table says solid only"
+        progress(f"{name}: {len(missed)} instances missed, first {missed[0]}")
         return
     tried = 0
     for geometry in GEOMETRIES:
