@@ -9,6 +9,7 @@ rtl/bdf_regfile_sessions.v
 rtl/bdf_regfile_tables.v
 rtl/bdf_regfile_results.v
 rtl/bdf_regfile_golden.v
+rtl/bdf_regfile_mem.v
 rtl/bdf_seq.v
 rtl/bdf_seq_check.v
 rtl/bdf_seq_session.v
@@ -16,6 +17,7 @@ rtl/bdf_seq_rerun.v
 rtl/bdf_shift_ctrl.v
 rtl/bdf_occ.v
 rtl/bdf_tp_ctrl.v
+rtl/bdf_mbist_ctrl.v
 rtl/bdf_prpg.v
 rtl/bdf_phase_shifter.v
 rtl/bdf_scan_in.v

@@ -9,4 +9,10 @@
 -GGOLDEN_DEPTH=256
 -GNUM_TP_CTRL=64
 -GNUM_TP_OBS=64
+-GNUM_MEMS=16
+-GMBIST_ADDR_WIDTH=14
+// Escape the quote of a sized literal, because slang reads it as the start of a string
+-GMEM_ADDR_WIDTH=80\'h610CD29D2B4298E4298E
+-GMEM_DOMAIN=48\'hFAC688FAC688
+-GMBIST_PIPE=2
 -f rtl/bdf_lbist.f

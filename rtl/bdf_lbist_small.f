@@ -9,4 +9,10 @@
 -GGOLDEN_DEPTH=32
 -GNUM_TP_CTRL=16
 -GNUM_TP_OBS=16
+-GNUM_MEMS=4
+-GMBIST_ADDR_WIDTH=12
+// Escape the quote of a sized literal, because slang reads it as the start of a string
+-GMEM_ADDR_WIDTH=80\'h0000000000000003214C
+-GMEM_DOMAIN=48\'h000000000208
+-GMBIST_PIPE=1
 -f rtl/bdf_lbist.f

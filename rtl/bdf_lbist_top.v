@@ -12,7 +12,13 @@ module bdf_lbist_top #(
     parameter integer GOLDEN_DEPTH  = 32,
     parameter integer NUM_TP_CTRL   = 16,
     parameter integer NUM_TP_OBS    = 16,
-    parameter integer CPU_IN_CUT    = 0
+    parameter integer CPU_IN_CUT    = 0,
+
+    parameter integer        NUM_MEMS         = 4,
+    parameter integer        MBIST_ADDR_WIDTH = 12,
+    parameter         [79:0] MEM_ADDR_WIDTH   = 80'h0000000000000003214C,
+    parameter         [47:0] MEM_DOMAIN       = 48'h000000000208,
+    parameter integer        MBIST_PIPE       = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,7 +56,18 @@ module bdf_lbist_top #(
     output wire rst_req,
     input  wire rst_ack,
 
-    output wire irq
+    output wire irq,
+
+    output wire [                 2:0] mbist_cmd_op,
+    output wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
+    output wire                        mbist_cmd_data,
+    output wire [                 1:0] mbist_cmd_background,
+    output wire [                 2:0] mbist_cmd_element,
+    output wire                        mbist_cmd_pass,
+    output wire                        mbist_cmd_repair,
+    output wire [        NUM_MEMS-1:0] mbist_mem_sel,
+    output wire                        mbist_chain_si,
+    input  wire                        mbist_chain_so
 );
 
   `include "bdf_defs.vh"
@@ -78,8 +95,45 @@ module bdf_lbist_top #(
       (CPU_IN_CUT >= 0) && (CPU_IN_CUT <= 1);
   localparam LEGAL_SEPARATION = MAX_CHAIN_LEN <= bdf_ps_sep(PRPG_WIDTH, CHAIN_LOG2);
 
+  // Reject memory tables with an entry out of range or without a memory of full depth
+  localparam integer MAX_MEMS = 16;
+  localparam integer MEM_WIDTH_FIELD = 5;
+  localparam integer MEM_DOMAIN_FIELD = 3;
+  localparam integer MEM_INDEX_BITS = 4;
+
+  function mem_table_legal;
+    input integer memories;
+    integer memory;
+    integer width;
+    integer domain;
+    reg deepest;
+    begin
+      mem_table_legal = 1'b1;
+      deepest = 1'b0;
+      for (memory = 0; memory < MAX_MEMS; memory = memory + 1) begin
+        if (memory < memories) begin
+          width  = {27'd0, MEM_ADDR_WIDTH[MEM_WIDTH_FIELD*memory+:MEM_WIDTH_FIELD]};
+          domain = {29'd0, MEM_DOMAIN[MEM_DOMAIN_FIELD*memory+:MEM_DOMAIN_FIELD]};
+          if ((width < 4) || (width > MBIST_ADDR_WIDTH) || (domain >= NUM_DOMAINS)) begin
+            mem_table_legal = 1'b0;
+          end
+          if (width == MBIST_ADDR_WIDTH) begin
+            deepest = 1'b1;
+          end
+        end
+      end
+      mem_table_legal = mem_table_legal && deepest;
+    end
+  endfunction
+
+  localparam LEGAL_MBIST = (NUM_MEMS >= 1) && (NUM_MEMS <= MAX_MEMS) &&
+      (MBIST_ADDR_WIDTH >= 4) && (MBIST_ADDR_WIDTH <= 16) &&
+      (MBIST_PIPE >= 1) && (MBIST_PIPE <= 4) && mem_table_legal(
+      NUM_MEMS
+  );
+
   generate
-    if (!(LEGAL_SIZES && LEGAL_SEPARATION)) begin : g_illegal
+    if (!(LEGAL_SIZES && LEGAL_SEPARATION && LEGAL_MBIST)) begin : g_illegal
       bdf_illegal_configuration u_illegal_configuration ();
     end
   endgenerate
@@ -94,162 +148,184 @@ module bdf_lbist_top #(
   );
 
   // APB slave to register file
-  wire                    apb_req_valid;
-  wire                    apb_req_write;
-  wire [            15:0] apb_req_addr;
-  wire [            31:0] apb_req_wdata;
-  wire [             3:0] apb_req_strb;
-  wire                    apb_rsp_valid;
-  wire [            31:0] apb_rsp_rdata;
-  wire                    apb_rsp_error;
+  wire                      apb_req_valid;
+  wire                      apb_req_write;
+  wire [              15:0] apb_req_addr;
+  wire [              31:0] apb_req_wdata;
+  wire [               3:0] apb_req_strb;
+  wire                      apb_rsp_valid;
+  wire [              31:0] apb_rsp_rdata;
+  wire                      apb_rsp_error;
 
   // Bridge to register file
-  wire                    bridge_req_valid;
-  wire                    bridge_req_write;
-  wire [            15:0] bridge_req_addr;
-  wire [            31:0] bridge_req_wdata;
-  wire                    bridge_rsp_valid;
-  wire [            31:0] bridge_rsp_rdata;
-  wire                    bridge_rsp_error;
-  wire                    tap_reset_level;
+  wire                      bridge_req_valid;
+  wire                      bridge_req_write;
+  wire [              15:0] bridge_req_addr;
+  wire [              31:0] bridge_req_wdata;
+  wire                      bridge_rsp_valid;
+  wire [              31:0] bridge_rsp_rdata;
+  wire                      bridge_rsp_error;
+  wire                      tap_reset_level;
 
   // Register file outputs
-  wire [             3:0] rf_run_sessions;
-  wire [             1:0] rf_div_sel;
-  wire [             3:0] rf_se_pre;
-  wire [             3:0] rf_se_post;
-  wire [            23:0] rf_timeout;
-  wire [  NUM_CHAINS-1:0] rf_static_mask;
-  wire [             1:0] rf_sess_mode;
-  wire [             7:0] rf_sess_domains;
-  wire [             2:0] rf_sess_fill;
-  wire                    rf_sess_dyn_mask;
-  wire [             6:0] rf_sess_init;
-  wire [            23:0] rf_sess_patterns;
-  wire [            23:0] rf_sess_reseed;
-  wire [            23:0] rf_sess_checkpoint;
-  wire [             5:0] rf_sess_seed_base;
-  wire [             9:0] rf_sess_golden_base;
-  wire [            15:0] rf_sess_pulse_count;
-  wire [            31:0] rf_sess_pulse_start;
-  wire [  PRPG_WIDTH-1:0] rf_sess_mask_seed;
-  wire [           127:0] rf_sess_xslice;
-  wire [             2:0] rf_sess_diag_session;
-  wire [            15:0] rf_sess_diag_interval;
-  wire [TP_CTRL_BITS-1:0] rf_tp_ctrl;
-  wire [ TP_OBS_BITS-1:0] rf_tp_obs;
-  wire [  PRPG_WIDTH-1:0] rf_seed;
-  wire [  MISR_WIDTH-1:0] rf_golden_rdata;
-  wire                    rf_golden_valid;
-  wire                    rf_start;
-  wire                    rf_start_tap;
-  wire                    rf_abort;
-  wire                    rf_abort_tap;
-  wire                    rf_irq;
+  wire [               3:0] rf_run_sessions;
+  wire [               1:0] rf_div_sel;
+  wire [               3:0] rf_se_pre;
+  wire [               3:0] rf_se_post;
+  wire [              23:0] rf_timeout;
+  wire [    NUM_CHAINS-1:0] rf_static_mask;
+  wire [               1:0] rf_sess_mode;
+  wire [               7:0] rf_sess_domains;
+  wire [               2:0] rf_sess_fill;
+  wire                      rf_sess_dyn_mask;
+  wire [               6:0] rf_sess_init;
+  wire [              23:0] rf_sess_patterns;
+  wire [              23:0] rf_sess_reseed;
+  wire [              23:0] rf_sess_checkpoint;
+  wire [               5:0] rf_sess_seed_base;
+  wire [               9:0] rf_sess_golden_base;
+  wire [              15:0] rf_sess_pulse_count;
+  wire [              31:0] rf_sess_pulse_start;
+  wire [    PRPG_WIDTH-1:0] rf_sess_mask_seed;
+  wire [             127:0] rf_sess_xslice;
+  wire [               2:0] rf_sess_diag_session;
+  wire [              15:0] rf_sess_diag_interval;
+  wire [               1:0] rf_sess_mem_mode;
+  wire [               3:0] rf_sess_mem_algorithm;
+  wire [               3:0] rf_sess_mem_backgrounds;
+  wire [              15:0] rf_sess_mem_set;
+  wire [  TP_CTRL_BITS-1:0] rf_tp_ctrl;
+  wire [   TP_OBS_BITS-1:0] rf_tp_obs;
+  wire [    PRPG_WIDTH-1:0] rf_seed;
+  wire [    MISR_WIDTH-1:0] rf_golden_rdata;
+  wire                      rf_golden_valid;
+  wire                      rf_start;
+  wire                      rf_start_tap;
+  wire                      rf_abort;
+  wire                      rf_abort_tap;
+  wire                      rf_irq;
 
   // Sequencer outputs
-  wire                    seq_busy;
-  wire                    seq_test_mode;
-  wire                    seq_tap_started;
-  wire [             3:0] seq_state;
-  wire [             2:0] seq_session;
-  wire [            23:0] seq_pattern;
-  wire [             2:0] seq_sess_sel;
-  wire [             5:0] seq_seed_index;
-  wire                    seq_evt_done;
-  wire                    seq_evt_aborted;
-  wire                    seq_evt_timeout;
-  wire                    seq_evt_cfg_error;
-  wire [             7:0] seq_cfg_code;
-  wire [             2:0] seq_cfg_session;
-  wire                    seq_evt_hs_timeout;
-  wire [             1:0] seq_abort_source;
-  wire                    seq_res_clear;
-  wire                    seq_res_ran;
-  wire                    seq_res_aborted;
-  wire                    seq_sess_start;
-  wire                    seq_stop;
-  wire                    seq_scan_on;
-  wire                    seq_gates_open;
-  wire                    seq_tp_load;
-  wire                    seq_tp_clear;
-  wire                    seq_ff_load;
-  wire                    seq_ff_step;
-  wire                    seq_load_last;
-  wire [             1:0] seq_div_sel;
-  wire [             3:0] seq_se_pre;
-  wire [             3:0] seq_se_post;
-  wire [             4:0] seq_nslot;
-  wire [             6:0] seq_window;
-  wire [ NUM_DOMAINS-1:0] seq_domains;
-  wire [            15:0] seq_pulse_count;
-  wire [            31:0] seq_pulse_start;
-  wire [             1:0] seq_mode;
-  wire [             6:0] seq_init;
-  wire [             2:0] seq_fill;
-  wire                    seq_dyn_mask;
-  wire [  PRPG_WIDTH-1:0] seq_mask_seed;
-  wire [           127:0] seq_xslice;
-  wire                    seq_load_first;
-  wire                    seq_interval_end;
-  wire                    seq_reseed_next;
-  wire [            15:0] seq_interval;
-  wire [             9:0] seq_golden_base;
+  wire                      seq_busy;
+  wire                      seq_test_mode;
+  wire                      seq_tap_started;
+  wire [               3:0] seq_state;
+  wire [               2:0] seq_session;
+  wire [              23:0] seq_pattern;
+  wire [               2:0] seq_sess_sel;
+  wire [               5:0] seq_seed_index;
+  wire                      seq_evt_done;
+  wire                      seq_evt_aborted;
+  wire                      seq_evt_timeout;
+  wire                      seq_evt_cfg_error;
+  wire [               7:0] seq_cfg_code;
+  wire [               2:0] seq_cfg_session;
+  wire                      seq_evt_hs_timeout;
+  wire [               1:0] seq_abort_source;
+  wire                      seq_res_clear;
+  wire                      seq_res_ran;
+  wire                      seq_res_aborted;
+  wire                      seq_res_mem_fail;
+  wire                      seq_res_mem_repaired;
+  wire                      seq_sess_start;
+  wire                      seq_mb_start;
+  wire                      seq_mb_abort;
+  wire                      seq_stop;
+  wire                      seq_scan_on;
+  wire                      seq_gates_open;
+  wire                      seq_tp_load;
+  wire                      seq_tp_clear;
+  wire                      seq_ff_load;
+  wire                      seq_ff_step;
+  wire                      seq_load_last;
+  wire [               1:0] seq_div_sel;
+  wire [               3:0] seq_se_pre;
+  wire [               3:0] seq_se_post;
+  wire [               4:0] seq_nslot;
+  wire [               6:0] seq_window;
+  wire [   NUM_DOMAINS-1:0] seq_domains;
+  wire [              15:0] seq_pulse_count;
+  wire [              31:0] seq_pulse_start;
+  wire [               1:0] seq_mode;
+  wire [               6:0] seq_init;
+  wire [               2:0] seq_fill;
+  wire                      seq_dyn_mask;
+  wire [    PRPG_WIDTH-1:0] seq_mask_seed;
+  wire [             127:0] seq_xslice;
+  wire                      seq_load_first;
+  wire                      seq_interval_end;
+  wire                      seq_reseed_next;
+  wire [              15:0] seq_interval;
+  wire [               9:0] seq_golden_base;
 
   // Shift controller outputs
-  wire                    shift_pulse_early;
-  wire                    shift_capture_valid;
-  wire [             3:0] shift_capture_slot;
-  wire                    shift_slice;
-  wire                    shift_slice_first;
-  wire [  SLICE_BITS-1:0] shift_slice_index;
-  wire                    shift_lead_w0;
-  wire                    shift_window_w0;
-  wire                    shift_tail_w0;
-  wire                    shift_load_start;
-  wire                    shift_done;
-  wire                    shift_topup_clear;
-  wire                    shift_topup_inject;
-  wire                    shift_raw_slice;
-  wire                    shift_raw_first;
-  wire                    shift_raw_end;
+  wire                      shift_pulse_early;
+  wire                      shift_capture_valid;
+  wire [               3:0] shift_capture_slot;
+  wire                      shift_slice;
+  wire                      shift_slice_first;
+  wire [    SLICE_BITS-1:0] shift_slice_index;
+  wire                      shift_lead_w0;
+  wire                      shift_window_w0;
+  wire                      shift_tail_w0;
+  wire                      shift_load_start;
+  wire                      shift_done;
+  wire                      shift_topup_clear;
+  wire                      shift_topup_inject;
+  wire                      shift_raw_slice;
+  wire                      shift_raw_first;
+  wire                      shift_raw_end;
 
   // Datapath
-  wire [  PRPG_WIDTH-1:0] prpg_ring;
-  wire [  PRPG_WIDTH-1:0] prpg_toggle;
-  wire [  PRPG_WIDTH-1:0] prpg_mask_seed;
-  wire [  NUM_CHAINS-1:0] ps_bits;
-  wire [  NUM_CHAINS-1:0] xmask_bits;
-  wire [  NUM_CHAINS-1:0] cmp_so_sample;
-  wire [  NUM_CHAINS-1:0] bypass_si;
-  wire [  MISR_WIDTH-1:0] cmp_misr_in;
-  wire                    cmp_misr_valid;
-  wire [  MISR_WIDTH-1:0] misr_state;
+  wire [    PRPG_WIDTH-1:0] prpg_ring;
+  wire [    PRPG_WIDTH-1:0] prpg_toggle;
+  wire [    PRPG_WIDTH-1:0] prpg_mask_seed;
+  wire [    NUM_CHAINS-1:0] ps_bits;
+  wire [    NUM_CHAINS-1:0] xmask_bits;
+  wire [    NUM_CHAINS-1:0] cmp_so_sample;
+  wire [    NUM_CHAINS-1:0] bypass_si;
+  wire [    MISR_WIDTH-1:0] cmp_misr_in;
+  wire                      cmp_misr_valid;
+  wire [    MISR_WIDTH-1:0] misr_state;
 
   // Diagnosis outputs
-  wire                    diag_misr_clear;
-  wire                    diag_golden_req;
-  wire [ GOLDEN_BITS-1:0] diag_golden_index;
-  wire                    diag_res_update;
-  wire                    diag_res_fail_first;
-  wire [            15:0] diag_res_interval;
-  wire [            23:0] diag_res_pattern;
-  wire [  MISR_WIDTH-1:0] diag_res_signature;
-  wire                    diag_evt_fail;
+  wire                      diag_misr_clear;
+  wire                      diag_golden_req;
+  wire [   GOLDEN_BITS-1:0] diag_golden_index;
+  wire                      diag_res_update;
+  wire                      diag_res_fail_first;
+  wire [              15:0] diag_res_interval;
+  wire [              23:0] diag_res_pattern;
+  wire [    MISR_WIDTH-1:0] diag_res_signature;
+  wire                      diag_evt_fail;
+
+  // Memory BIST controller
+  wire                      mb_active;
+  wire [   NUM_DOMAINS-1:0] mb_domains_run;
+  wire                      mb_done;
+  wire                      mb_res_fail;
+  wire                      mb_res_repaired;
+  wire [MEM_INDEX_BITS-1:0] mb_win_rd_index;
+  wire [               2:0] mb_win_rd_word;
+  wire [              31:0] rf_win_rdata;
+  wire                      mb_win_we;
+  wire [MEM_INDEX_BITS-1:0] mb_win_wr_index;
+  wire [               2:0] mb_win_wr_word;
+  wire [              31:0] mb_win_wdata;
 
   // Test access port, IJTAG network and bridge
-  wire [             3:0] tap_state;
-  wire                    tap_ijtag_select;
-  wire                    tap_reset_tck;
-  wire                    tap_reset_async;
-  wire                    ijtag_tdo;
-  wire [             6:0] ijtag_busy;
-  wire [             6:0] ijtag_write;
-  wire [            97:0] ijtag_offset;
-  wire [           223:0] ijtag_wdata;
-  wire [             6:0] bridge_tck_done;
-  wire [            31:0] bridge_tck_rdata;
-  wire                    bridge_tck_error;
+  wire [               3:0] tap_state;
+  wire                      tap_ijtag_select;
+  wire                      tap_reset_tck;
+  wire                      tap_reset_async;
+  wire                      ijtag_tdo;
+  wire [               7:0] ijtag_busy;
+  wire [               7:0] ijtag_write;
+  wire [             111:0] ijtag_offset;
+  wire [             255:0] ijtag_wdata;
+  wire [               7:0] bridge_tck_done;
+  wire [              31:0] bridge_tck_rdata;
+  wire                      bridge_tck_error;
 
   bdf_tap u_tap (
       .tck(tck),
@@ -343,7 +419,11 @@ module bdf_lbist_top #(
       .NUM_SEEDS(NUM_SEEDS),
       .GOLDEN_DEPTH(GOLDEN_DEPTH),
       .NUM_TP_CTRL(NUM_TP_CTRL),
-      .NUM_TP_OBS(NUM_TP_OBS)
+      .NUM_TP_OBS(NUM_TP_OBS),
+      .NUM_MEMS(NUM_MEMS),
+      .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
+      .MBIST_PIPE(MBIST_PIPE),
+      .MEM_INDEX_BITS(MEM_INDEX_BITS)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -384,6 +464,10 @@ module bdf_lbist_top #(
       .rf_sess_xslice(rf_sess_xslice),
       .rf_sess_diag_session(rf_sess_diag_session),
       .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_sess_mem_mode(rf_sess_mem_mode),
+      .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
+      .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
+      .rf_sess_mem_set(rf_sess_mem_set),
       .rf_tp_ctrl(rf_tp_ctrl),
       .rf_tp_obs(rf_tp_obs),
       .rf_seed(rf_seed),
@@ -414,6 +498,8 @@ module bdf_lbist_top #(
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
+      .seq_res_mem_fail(seq_res_mem_fail),
+      .seq_res_mem_repaired(seq_res_mem_repaired),
       .diag_golden_req(diag_golden_req),
       .diag_golden_index(diag_golden_index),
       .diag_res_update(diag_res_update),
@@ -421,7 +507,14 @@ module bdf_lbist_top #(
       .diag_res_interval(diag_res_interval),
       .diag_res_pattern(diag_res_pattern),
       .diag_res_signature(diag_res_signature),
-      .diag_evt_fail(diag_evt_fail)
+      .diag_evt_fail(diag_evt_fail),
+      .mb_win_rd_index(mb_win_rd_index),
+      .mb_win_rd_word(mb_win_rd_word),
+      .rf_win_rdata(rf_win_rdata),
+      .mb_win_we(mb_win_we),
+      .mb_win_wr_index(mb_win_wr_index),
+      .mb_win_wr_word(mb_win_wr_word),
+      .mb_win_wdata(mb_win_wdata)
   );
 
   bdf_seq #(
@@ -431,7 +524,8 @@ module bdf_lbist_top #(
       .PRPG_WIDTH(PRPG_WIDTH),
       .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_SEEDS(NUM_SEEDS),
-      .GOLDEN_DEPTH(GOLDEN_DEPTH)
+      .GOLDEN_DEPTH(GOLDEN_DEPTH),
+      .NUM_MEMS(NUM_MEMS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -462,9 +556,16 @@ module bdf_lbist_top #(
       .rf_sess_xslice(rf_sess_xslice),
       .rf_sess_diag_session(rf_sess_diag_session),
       .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_sess_mem_mode(rf_sess_mem_mode),
+      .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
+      .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
+      .rf_sess_mem_set(rf_sess_mem_set),
       .shift_load_start(shift_load_start),
       .shift_raw_end(shift_raw_end),
       .shift_done(shift_done),
+      .mb_done(mb_done),
+      .mb_res_fail(mb_res_fail),
+      .mb_res_repaired(mb_res_repaired),
       .seq_busy(seq_busy),
       .seq_test_mode(seq_test_mode),
       .seq_tap_started(seq_tap_started),
@@ -485,7 +586,11 @@ module bdf_lbist_top #(
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
+      .seq_res_mem_fail(seq_res_mem_fail),
+      .seq_res_mem_repaired(seq_res_mem_repaired),
       .seq_sess_start(seq_sess_start),
+      .seq_mb_start(seq_mb_start),
+      .seq_mb_abort(seq_mb_abort),
       .seq_stop(seq_stop),
       .seq_scan_on(seq_scan_on),
       .seq_gates_open(seq_gates_open),
@@ -546,6 +651,7 @@ module bdf_lbist_top #(
       .seq_domains(seq_domains),
       .seq_mode(seq_mode),
       .seq_init(seq_init),
+      .mb_active(mb_active),
       .cut_se(cut_se),
       .chan_strobe(chan_strobe),
       .shift_pulse_early(shift_pulse_early),
@@ -578,6 +684,7 @@ module bdf_lbist_top #(
       .shift_pulse_early(shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot(shift_capture_slot),
+      .mb_domains_run(mb_domains_run),
       .cut_clk(cut_clk)
   );
 
@@ -593,6 +700,46 @@ module bdf_lbist_top #(
       .rf_tp_obs(rf_tp_obs),
       .cut_tp_ctrl_en(cut_tp_ctrl_en),
       .cut_tp_obs_en(cut_tp_obs_en)
+  );
+
+  bdf_mbist_ctrl #(
+      .NUM_MEMS(NUM_MEMS),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
+      .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
+      .MEM_DOMAIN(MEM_DOMAIN),
+      .MBIST_PIPE(MBIST_PIPE)
+  ) u_mbist_ctrl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .seq_mb_start(seq_mb_start),
+      .seq_mb_abort(seq_mb_abort),
+      .rf_sess_mem_mode(rf_sess_mem_mode),
+      .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
+      .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
+      .rf_sess_mem_set(rf_sess_mem_set),
+      .mb_active(mb_active),
+      .mb_domains_run(mb_domains_run),
+      .mb_done(mb_done),
+      .mb_res_fail(mb_res_fail),
+      .mb_res_repaired(mb_res_repaired),
+      .mb_win_rd_index(mb_win_rd_index),
+      .mb_win_rd_word(mb_win_rd_word),
+      .rf_win_rdata(rf_win_rdata),
+      .mb_win_we(mb_win_we),
+      .mb_win_wr_index(mb_win_wr_index),
+      .mb_win_wr_word(mb_win_wr_word),
+      .mb_win_wdata(mb_win_wdata),
+      .mbist_cmd_op(mbist_cmd_op),
+      .mbist_cmd_addr(mbist_cmd_addr),
+      .mbist_cmd_data(mbist_cmd_data),
+      .mbist_cmd_background(mbist_cmd_background),
+      .mbist_cmd_element(mbist_cmd_element),
+      .mbist_cmd_pass(mbist_cmd_pass),
+      .mbist_cmd_repair(mbist_cmd_repair),
+      .mbist_mem_sel(mbist_mem_sel),
+      .mbist_chain_si(mbist_chain_si),
+      .mbist_chain_so(mbist_chain_so)
   );
 
   bdf_prpg #(

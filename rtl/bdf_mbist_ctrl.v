@@ -469,6 +469,7 @@ module bdf_mbist_ctrl #(
       (phase_q == PHASE_RESOLVE && phase_next == PHASE_CHAIN_LEAD) :
       (phase_q == PHASE_CHAIN_LEAD && gap_q == CHAIN_WIDEN_GAP);
   wire session_end = (phase_q == PHASE_END) && gap_done;
+  wire [NUM_DOMAINS-1:0] set_domains = domains_of(rf_sess_mem_set);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,9 +481,7 @@ module bdf_mbist_ctrl #(
       mb_done <= session_end;
       if (engine_start) begin
         mb_active <= 1'b1;
-        mb_domains_run <= (rf_sess_mem_mode == MB_MODE_LOAD) ? COLLAR_DOMAINS : domains_of(
-            rf_sess_mem_set
-        );
+        mb_domains_run <= (rf_sess_mem_mode == MB_MODE_LOAD) ? COLLAR_DOMAINS : set_domains;
         mbist_mem_sel <= rf_sess_mem_set[NUM_MEMS-1:0];
       end
       if (chain_widen) begin

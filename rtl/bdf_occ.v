@@ -12,6 +12,7 @@ module bdf_occ #(
     input  wire                   shift_pulse_early,
     input  wire                   shift_capture_valid,
     input  wire [            3:0] shift_capture_slot,
+    input  wire [NUM_DOMAINS-1:0] mb_domains_run,
     output wire [NUM_DOMAINS-1:0] cut_clk
 );
 
@@ -48,7 +49,8 @@ module bdf_occ #(
         if (!rst_n) begin
           occ_enable_q[domain] <= 1'b1;
         end else begin
-          occ_enable_q[domain] <= seq_gates_open || shift_pulse_early || occ_capture_hit[domain];
+          occ_enable_q[domain] <= seq_gates_open || shift_pulse_early ||
+              occ_capture_hit[domain] || mb_domains_run[domain];
         end
       end
 

@@ -1,17 +1,21 @@
 // Register file
 
 module bdf_regfile #(
-    parameter integer NUM_CHAINS    = 32,
-    parameter integer MAX_CHAIN_LEN = 256,
-    parameter integer NUM_CHANNELS  = 2,
-    parameter integer NUM_DOMAINS   = 2,
-    parameter integer PRPG_WIDTH    = 32,
-    parameter integer MISR_WIDTH    = 32,
-    parameter integer NUM_SESSIONS  = 4,
-    parameter integer NUM_SEEDS     = 8,
-    parameter integer GOLDEN_DEPTH  = 32,
-    parameter integer NUM_TP_CTRL   = 16,
-    parameter integer NUM_TP_OBS    = 16
+    parameter integer NUM_CHAINS       = 32,
+    parameter integer MAX_CHAIN_LEN    = 256,
+    parameter integer NUM_CHANNELS     = 2,
+    parameter integer NUM_DOMAINS      = 2,
+    parameter integer PRPG_WIDTH       = 32,
+    parameter integer MISR_WIDTH       = 32,
+    parameter integer NUM_SESSIONS     = 4,
+    parameter integer NUM_SEEDS        = 8,
+    parameter integer GOLDEN_DEPTH     = 32,
+    parameter integer NUM_TP_CTRL      = 16,
+    parameter integer NUM_TP_OBS       = 16,
+    parameter integer NUM_MEMS         = 4,
+    parameter integer MBIST_ADDR_WIDTH = 12,
+    parameter integer MBIST_PIPE       = 1,
+    parameter integer MEM_INDEX_BITS   = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,6 +59,10 @@ module bdf_regfile #(
     output wire [                                    127:0] rf_sess_xslice,
     output wire [                                      2:0] rf_sess_diag_session,
     output wire [                                     15:0] rf_sess_diag_interval,
+    output wire [                                      1:0] rf_sess_mem_mode,
+    output wire [                                      3:0] rf_sess_mem_algorithm,
+    output wire [                                      3:0] rf_sess_mem_backgrounds,
+    output wire [                                     15:0] rf_sess_mem_set,
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] rf_tp_ctrl,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] rf_tp_obs,
     output wire [                           PRPG_WIDTH-1:0] rf_seed,
@@ -86,6 +94,8 @@ module bdf_regfile #(
     input wire        seq_res_clear,
     input wire        seq_res_ran,
     input wire        seq_res_aborted,
+    input wire        seq_res_mem_fail,
+    input wire        seq_res_mem_repaired,
 
     input wire                                                       diag_golden_req,
     input wire [((GOLDEN_DEPTH > 1) ? $clog2(GOLDEN_DEPTH) : 1)-1:0] diag_golden_index,
@@ -94,7 +104,15 @@ module bdf_regfile #(
     input wire [                                               15:0] diag_res_interval,
     input wire [                                               23:0] diag_res_pattern,
     input wire [                                     MISR_WIDTH-1:0] diag_res_signature,
-    input wire                                                       diag_evt_fail
+    input wire                                                       diag_evt_fail,
+
+    input  wire [MEM_INDEX_BITS-1:0] mb_win_rd_index,
+    input  wire [               2:0] mb_win_rd_word,
+    output wire [              31:0] rf_win_rdata,
+    input  wire                      mb_win_we,
+    input  wire [MEM_INDEX_BITS-1:0] mb_win_wr_index,
+    input  wire [               2:0] mb_win_wr_word,
+    input  wire [              31:0] mb_win_wdata
 );
 
   `include "bdf_regmap.vh"
@@ -112,7 +130,9 @@ module bdf_regfile #(
   localparam [15:0] MASK_LIMIT = RM_STATIC_MASK_BASE + MASK_WORDS[15:0] * 16'd4;
   localparam [15:0] TP_LIMIT = RM_TP_BASE + NUM_SESSIONS[15:0] * RM_TP_STRIDE;
   localparam [15:0] GOLDEN_LIMIT = RM_GOLDEN_BASE + GOLDEN_DEPTH[15:0] * RM_GOLDEN_STRIDE;
-  localparam [15:0] SESSION_WORD_MAP = (16'd2 << RM_SESS_DIAG[5:2]) - 16'd1;
+  localparam [15:0] MEM_LIMIT = RM_MEM_BASE + NUM_MEMS[15:0] * RM_MEM_STRIDE;
+  localparam [15:0] SESSION_WORD_MAP = (16'd2 << RM_SESS_MEM_SET[5:2]) - 16'd1;
+  localparam [2:0] MEM_FIRST_RW_WORD = RM_MEM_FIRST_RW_WORD[2:0];
   localparam [7:0] TP_CTRL_WORD_MAP = (TP_CTRL_WORDS >= 8) ? 8'hFF : (8'd1 << TP_CTRL_WORDS) - 8'd1;
   localparam [7:0] TP_OBS_WORD_MAP = (TP_OBS_WORDS >= 8) ? 8'hFF : (8'd1 << TP_OBS_WORDS) - 8'd1;
 
@@ -130,6 +150,8 @@ module bdf_regfile #(
   localparam [31:0] PARAM1_VALUE = MAX_CHAIN_LEN | (PRPG_WIDTH << 16) | (MISR_WIDTH << 24);
   localparam [31:0] PARAM2_VALUE = NUM_SESSIONS | (NUM_SEEDS << 8) | (GOLDEN_DEPTH << 16);
   localparam [31:0] PARAM3_VALUE = NUM_TP_CTRL | (NUM_TP_OBS << 16);
+  localparam [31:0] PARAM4_VALUE = (NUM_MEMS << RM_PARAM4_NUM_MEMS_LSB) |
+      (MBIST_ADDR_WIDTH << RM_PARAM4_ADDR_WIDTH_LSB) | (MBIST_PIPE << RM_PARAM4_PIPE_LSB);
 
   // Read windows
   localparam integer SEL_GLOBAL = 0;
@@ -139,7 +161,8 @@ module bdf_regfile #(
   localparam integer SEL_MASK = 4;
   localparam integer SEL_TP_CTRL = 5;
   localparam integer SEL_TP_OBS = 6;
-  localparam integer SEL_COUNT = 7;
+  localparam integer SEL_MEM = 7;
+  localparam integer SEL_COUNT = 8;
 
   reg apb_rsp_valid_q;
   reg apb_rsp_error_q;
@@ -170,6 +193,7 @@ module bdf_regfile #(
   wire [31:0] mask_read_data;
   wire [31:0] tp_ctrl_read_data;
   wire [31:0] tp_obs_read_data;
+  wire [31:0] mem_read_data;
 
   // Find the requests that need the golden RAM
   wire locked = seq_busy || start_pending_q;
@@ -202,6 +226,7 @@ module bdf_regfile #(
   wire in_mask = req_addr >= RM_STATIC_MASK_BASE && req_addr < MASK_LIMIT;
   wire in_tp = req_addr >= RM_TP_BASE && req_addr < TP_LIMIT;
   wire in_golden = req_addr >= RM_GOLDEN_BASE && req_addr < GOLDEN_LIMIT;
+  wire in_mem = req_addr >= RM_MEM_BASE && req_addr < MEM_LIMIT;
 
   // Decode the global registers
   wire [7:0] global_word = req_addr[9:2];
@@ -210,6 +235,7 @@ module bdf_regfile #(
   wire hit_param1 = in_global && global_word == RM_PARAM1[9:2];
   wire hit_param2 = in_global && global_word == RM_PARAM2[9:2];
   wire hit_param3 = in_global && global_word == RM_PARAM3[9:2];
+  wire hit_param4 = in_global && global_word == RM_PARAM4[9:2];
   wire hit_ctrl = in_global && global_word == RM_CTRL[9:2];
   wire hit_run_cfg = in_global && global_word == RM_RUN_CFG[9:2];
   wire hit_status = in_global && global_word == RM_STATUS[9:2];
@@ -221,7 +247,7 @@ module bdf_regfile #(
   wire hit_timeout = in_global && global_word == RM_TIMEOUT[9:2];
 
   wire global_read_only = hit_id || hit_param0 || hit_param1 || hit_param2 || hit_param3 ||
-      hit_status || hit_error_info || hit_pattern_live;
+      hit_param4 || hit_status || hit_error_info || hit_pattern_live;
   wire global_mapped = global_read_only || hit_ctrl || hit_run_cfg || hit_sticky ||
       hit_irq_en || hit_shift_cfg || hit_timeout;
 
@@ -229,6 +255,7 @@ module bdf_regfile #(
   wire session_mapped = in_session && SESSION_WORD_MAP[req_addr[5:2]];
   wire tp_ctrl_mapped = in_tp && !req_addr[TP_OBS_BIT] && TP_CTRL_WORD_MAP[req_addr[4:2]];
   wire tp_obs_mapped = in_tp && req_addr[TP_OBS_BIT] && TP_OBS_WORD_MAP[req_addr[4:2]];
+  wire mem_read_only = in_mem && (req_addr[4:2] < MEM_FIRST_RW_WORD);
 
   wire [SEL_COUNT-1:0] window;
   assign window[SEL_GLOBAL]  = global_mapped;
@@ -238,9 +265,10 @@ module bdf_regfile #(
   assign window[SEL_MASK]    = in_mask;
   assign window[SEL_TP_CTRL] = tp_ctrl_mapped;
   assign window[SEL_TP_OBS]  = tp_obs_mapped;
+  assign window[SEL_MEM]     = in_mem;
 
   wire mapped = |window || in_golden;
-  wire read_only = global_read_only || in_result;
+  wire read_only = global_read_only || in_result || mem_read_only;
 
   // Check the command keys and the lock
   wire full_strobe = req_strb == 4'b1111;
@@ -352,11 +380,12 @@ module bdf_regfile #(
   always @* begin
     sticky_set = 32'd0;
     sticky_set[RM_STICKY_DONE_BIT] = seq_evt_done;
-    sticky_set[RM_STICKY_FAIL_BIT] = diag_evt_fail;
+    sticky_set[RM_STICKY_FAIL_BIT] = diag_evt_fail || seq_res_mem_fail;
     sticky_set[RM_STICKY_ABORTED_BIT] = seq_evt_aborted;
     sticky_set[RM_STICKY_TIMEOUT_BIT] = seq_evt_timeout;
     sticky_set[RM_STICKY_CONFIG_ERROR_BIT] = seq_evt_cfg_error;
     sticky_set[RM_STICKY_HANDSHAKE_TIMEOUT_BIT] = seq_evt_hs_timeout;
+    sticky_set[RM_STICKY_MEM_REPAIRED_BIT] = seq_res_mem_repaired;
   end
 
   wire [31:0] sticky_clear = (register_write && hit_sticky) ? (req_wdata & write_mask) : 32'd0;
@@ -411,6 +440,7 @@ module bdf_regfile #(
       RM_PARAM1[6:2]: global_read_data = PARAM1_VALUE;
       RM_PARAM2[6:2]: global_read_data = PARAM2_VALUE;
       RM_PARAM3[6:2]: global_read_data = PARAM3_VALUE;
+      RM_PARAM4[6:2]: global_read_data = PARAM4_VALUE;
       RM_RUN_CFG[6:2]: global_read_data = run_cfg_q;
       RM_STATUS[6:2]: global_read_data = status_word;
       RM_STICKY[6:2]: global_read_data = sticky_q;
@@ -431,7 +461,8 @@ module bdf_regfile #(
       ({32{read_sel_q[SEL_SEED]}} & seed_read_data) |
       ({32{read_sel_q[SEL_MASK]}} & mask_read_data) |
       ({32{read_sel_q[SEL_TP_CTRL]}} & tp_ctrl_read_data) |
-      ({32{read_sel_q[SEL_TP_OBS]}} & tp_obs_read_data);
+      ({32{read_sel_q[SEL_TP_OBS]}} & tp_obs_read_data) |
+      ({32{read_sel_q[SEL_MEM]}} & mem_read_data);
 
   assign apb_rsp_valid = apb_rsp_valid_q;
   assign apb_rsp_error = apb_rsp_error_q;
@@ -470,7 +501,11 @@ module bdf_regfile #(
       .rf_sess_mask_seed(rf_sess_mask_seed),
       .rf_sess_xslice(rf_sess_xslice),
       .rf_sess_diag_session(rf_sess_diag_session),
-      .rf_sess_diag_interval(rf_sess_diag_interval)
+      .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_sess_mem_mode(rf_sess_mem_mode),
+      .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
+      .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
+      .rf_sess_mem_set(rf_sess_mem_set)
   );
 
   bdf_regfile_tables #(
@@ -515,11 +550,35 @@ module bdf_regfile #(
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
+      .seq_res_mem_fail(seq_res_mem_fail),
+      .seq_res_mem_repaired(seq_res_mem_repaired),
       .diag_res_update(diag_res_update),
       .diag_res_fail_first(diag_res_fail_first),
       .diag_res_interval(diag_res_interval),
       .diag_res_pattern(diag_res_pattern),
       .diag_res_signature(diag_res_signature)
+  );
+
+  bdf_regfile_mem #(
+      .NUM_MEMS      (NUM_MEMS),
+      .MEM_INDEX_BITS(MEM_INDEX_BITS)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(register_write && in_mem),
+      .write_address(req_addr[8:2]),
+      .write_data(req_wdata),
+      .write_mask(write_mask),
+      .read_address(read_address_q),
+      .read_data(mem_read_data),
+      .seq_res_clear(seq_res_clear),
+      .mb_win_rd_index(mb_win_rd_index),
+      .mb_win_rd_word(mb_win_rd_word),
+      .rf_win_rdata(rf_win_rdata),
+      .mb_win_we(mb_win_we),
+      .mb_win_wr_index(mb_win_wr_index),
+      .mb_win_wr_word(mb_win_wr_word),
+      .mb_win_wdata(mb_win_wdata)
   );
 
   bdf_regfile_golden #(

@@ -14,6 +14,8 @@ module bdf_regfile_results #(
     input wire                  seq_res_clear,
     input wire                  seq_res_ran,
     input wire                  seq_res_aborted,
+    input wire                  seq_res_mem_fail,
+    input wire                  seq_res_mem_repaired,
     input wire                  diag_res_update,
     input wire                  diag_res_fail_first,
     input wire [          15:0] diag_res_interval,
@@ -44,7 +46,7 @@ module bdf_regfile_results #(
 
       if (session < NUM_SESSIONS) begin : g_stored
         wire                         selected = seq_session == session;
-        reg  [                  2:0] status_q;
+        reg  [                  3:0] status_q;
         reg  [RM_INTERVAL_WIDTH-1:0] fail_interval_q;
         reg  [   RM_COUNT_WIDTH-1:0] fail_pattern_q;
         reg  [       MISR_WIDTH-1:0] fail_signature_q;
@@ -56,14 +58,14 @@ module bdf_regfile_results #(
         // Record session events
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            status_q         <= 3'd0;
+            status_q         <= 4'd0;
             fail_interval_q  <= {RM_INTERVAL_WIDTH{1'b0}};
             fail_pattern_q   <= {RM_COUNT_WIDTH{1'b0}};
             fail_signature_q <= {MISR_WIDTH{1'b0}};
             last_signature_q <= {MISR_WIDTH{1'b0}};
             intervals_q      <= {RM_INTERVAL_WIDTH{1'b0}};
           end else if (seq_res_clear) begin
-            status_q         <= 3'd0;
+            status_q         <= 4'd0;
             fail_interval_q  <= {RM_INTERVAL_WIDTH{1'b0}};
             fail_pattern_q   <= {RM_COUNT_WIDTH{1'b0}};
             fail_signature_q <= {MISR_WIDTH{1'b0}};
@@ -75,6 +77,12 @@ module bdf_regfile_results #(
             end
             if (seq_res_aborted) begin
               status_q[RM_RES_ABORTED_BIT] <= 1'b1;
+            end
+            if (seq_res_mem_fail) begin
+              status_q[RM_RES_FAIL_BIT] <= 1'b1;
+            end
+            if (seq_res_mem_repaired) begin
+              status_q[RM_RES_REPAIRED_BIT] <= 1'b1;
             end
             if (diag_res_update) begin
               last_signature_q <= diag_res_signature;
@@ -97,7 +105,7 @@ module bdf_regfile_results #(
           assign last_signature[63:MISR_WIDTH] = {(64 - MISR_WIDTH) {1'b0}};
         end
 
-        assign record_bus[BASE+W_STATUS*32+:32] = {29'd0, status_q};
+        assign record_bus[BASE+W_STATUS*32+:32] = {28'd0, status_q};
         assign record_bus[BASE+W_FAIL_INTERVAL*32+:32] = {16'd0, fail_interval_q};
         assign record_bus[BASE+W_FAIL_PATTERN*32+:32] = {8'd0, fail_pattern_q};
         assign record_bus[BASE+W_FAIL_SIG_LO*32+:32] = fail_signature[31:0];

@@ -32,7 +32,11 @@ module bdf_regfile_sessions #(
     output reg [PRPG_WIDTH-1:0] rf_sess_mask_seed,
     output reg [         127:0] rf_sess_xslice,
     output reg [           2:0] rf_sess_diag_session,
-    output reg [          15:0] rf_sess_diag_interval
+    output reg [          15:0] rf_sess_diag_interval,
+    output reg [           1:0] rf_sess_mem_mode,
+    output reg [           3:0] rf_sess_mem_algorithm,
+    output reg [           3:0] rf_sess_mem_backgrounds,
+    output reg [          15:0] rf_sess_mem_set
 );
 
   `include "bdf_regmap.vh"
@@ -57,9 +61,11 @@ module bdf_regfile_sessions #(
   localparam [3:0] W_XSLICE2 = RM_SESS_XSLICE2[5:2];
   localparam [3:0] W_XSLICE3 = RM_SESS_XSLICE3[5:2];
   localparam [3:0] W_DIAG = RM_SESS_DIAG[5:2];
+  localparam [3:0] W_MBIST = RM_SESS_MBIST[5:2];
+  localparam [3:0] W_MEM_SET = RM_SESS_MEM_SET[5:2];
 
   // Packed fields of one session, in output order
-  localparam integer FIELD_BITS = 304 + PRPG_WIDTH;
+  localparam integer FIELD_BITS = 330 + PRPG_WIDTH;
   localparam integer SLOT_BITS = 512;
 
   // Field masks
@@ -79,6 +85,12 @@ module bdf_regfile_sessions #(
   localparam [63:0] FIELD_DIAG_INTERVAL =
       ((64'd1 << RM_DIAG_INTERVAL_WIDTH) - 1) << RM_DIAG_INTERVAL_LSB;
   localparam [63:0] FIELD_SEED = {64{1'b1}} >> (64 - PRPG_WIDTH);
+  localparam [31:0] FIELD_MEM_MODE = ((32'd1 << RM_MBIST_MODE_WIDTH) - 1) << RM_MBIST_MODE_LSB;
+  localparam [31:0] FIELD_ALGORITHM =
+      ((32'd1 << RM_MBIST_ALGORITHM_WIDTH) - 1) << RM_MBIST_ALGORITHM_LSB;
+  localparam [31:0] FIELD_BACKGROUNDS =
+      ((32'd1 << RM_MBIST_BACKGROUNDS_WIDTH) - 1) << RM_MBIST_BACKGROUNDS_LSB;
+  localparam [31:0] FIELD_MEM_SET = (32'd1 << RM_MEM_SET_WIDTH) - 1;
 
   function [31:0] word_mask;
     input [3:0] word;
@@ -94,6 +106,8 @@ module bdf_regfile_sessions #(
         W_XSLICE0, W_XSLICE1, W_XSLICE2, W_XSLICE3:
         word_mask = FIELD_XSLICE_ENTRY | (FIELD_XSLICE_ENTRY << 16);
         W_DIAG: word_mask = FIELD_DIAG_SESSION | FIELD_DIAG_INTERVAL[31:0];
+        W_MBIST: word_mask = FIELD_MEM_MODE | FIELD_ALGORITHM | FIELD_BACKGROUNDS;
+        W_MEM_SET: word_mask = FIELD_MEM_SET;
         default: word_mask = 32'd0;
       endcase
     end
@@ -142,6 +156,7 @@ module bdf_regfile_sessions #(
       localparam integer CTRL = BASE + W_CTRL * 32;
       localparam integer BASES = BASE + W_BASES * 32;
       localparam integer DIAG = BASE + W_DIAG * 32;
+      localparam integer MBIST = BASE + W_MBIST * 32;
 
       // The mask seed words are adjacent, so the seed is one slice
       assign field_bus[session*SLOT_BITS+:SLOT_BITS] = {
@@ -161,7 +176,11 @@ module bdf_regfile_sessions #(
         session_bus[BASE+W_MASK_SEED_LO*32+:PRPG_WIDTH],
         session_bus[BASE+W_XSLICE0*32+:128],
         session_bus[DIAG+RM_DIAG_SESSION_LSB+:RM_DIAG_SESSION_WIDTH],
-        session_bus[DIAG+RM_DIAG_INTERVAL_LSB+:RM_DIAG_INTERVAL_WIDTH]
+        session_bus[DIAG+RM_DIAG_INTERVAL_LSB+:RM_DIAG_INTERVAL_WIDTH],
+        session_bus[MBIST+RM_MBIST_MODE_LSB+:RM_MBIST_MODE_WIDTH],
+        session_bus[MBIST+RM_MBIST_ALGORITHM_LSB+:RM_MBIST_ALGORITHM_WIDTH],
+        session_bus[MBIST+RM_MBIST_BACKGROUNDS_LSB+:RM_MBIST_BACKGROUNDS_WIDTH],
+        session_bus[BASE+W_MEM_SET*32+:RM_MEM_SET_WIDTH]
       };
 
     end
@@ -170,22 +189,26 @@ module bdf_regfile_sessions #(
   // Select the session the sequencer asks for
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rf_sess_mode          <= 2'd0;
-      rf_sess_domains       <= 8'd0;
-      rf_sess_fill          <= 3'd0;
-      rf_sess_dyn_mask      <= 1'b0;
-      rf_sess_init          <= 7'd0;
-      rf_sess_patterns      <= 24'd0;
-      rf_sess_reseed        <= 24'd0;
-      rf_sess_checkpoint    <= 24'd0;
-      rf_sess_seed_base     <= 6'd0;
-      rf_sess_golden_base   <= 10'd0;
-      rf_sess_pulse_count   <= 16'd0;
-      rf_sess_pulse_start   <= 32'd0;
-      rf_sess_mask_seed     <= {PRPG_WIDTH{1'b0}};
-      rf_sess_xslice        <= 128'd0;
-      rf_sess_diag_session  <= 3'd0;
-      rf_sess_diag_interval <= 16'd0;
+      rf_sess_mode            <= 2'd0;
+      rf_sess_domains         <= 8'd0;
+      rf_sess_fill            <= 3'd0;
+      rf_sess_dyn_mask        <= 1'b0;
+      rf_sess_init            <= 7'd0;
+      rf_sess_patterns        <= 24'd0;
+      rf_sess_reseed          <= 24'd0;
+      rf_sess_checkpoint      <= 24'd0;
+      rf_sess_seed_base       <= 6'd0;
+      rf_sess_golden_base     <= 10'd0;
+      rf_sess_pulse_count     <= 16'd0;
+      rf_sess_pulse_start     <= 32'd0;
+      rf_sess_mask_seed       <= {PRPG_WIDTH{1'b0}};
+      rf_sess_xslice          <= 128'd0;
+      rf_sess_diag_session    <= 3'd0;
+      rf_sess_diag_interval   <= 16'd0;
+      rf_sess_mem_mode        <= 2'd0;
+      rf_sess_mem_algorithm   <= 4'd0;
+      rf_sess_mem_backgrounds <= 4'd0;
+      rf_sess_mem_set         <= 16'd0;
     end else begin
       {rf_sess_mode,
        rf_sess_domains,
@@ -202,7 +225,11 @@ module bdf_regfile_sessions #(
        rf_sess_mask_seed,
        rf_sess_xslice,
        rf_sess_diag_session,
-       rf_sess_diag_interval} <= field_bus[{
+       rf_sess_diag_interval,
+       rf_sess_mem_mode,
+       rf_sess_mem_algorithm,
+       rf_sess_mem_backgrounds,
+       rf_sess_mem_set} <= field_bus[{
         seq_sess_sel, 9'd0
       }+:FIELD_BITS];
     end

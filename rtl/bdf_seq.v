@@ -7,7 +7,8 @@ module bdf_seq #(
     parameter integer PRPG_WIDTH    = 32,
     parameter integer NUM_SESSIONS  = 4,
     parameter integer NUM_SEEDS     = 8,
-    parameter integer GOLDEN_DEPTH  = 32
+    parameter integer GOLDEN_DEPTH  = 32,
+    parameter integer NUM_MEMS      = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,10 +42,18 @@ module bdf_seq #(
     input wire [         127:0] rf_sess_xslice,
     input wire [           2:0] rf_sess_diag_session,
     input wire [          15:0] rf_sess_diag_interval,
+    input wire [           1:0] rf_sess_mem_mode,
+    input wire [           3:0] rf_sess_mem_algorithm,
+    input wire [           3:0] rf_sess_mem_backgrounds,
+    input wire [          15:0] rf_sess_mem_set,
 
     input wire shift_load_start,
     input wire shift_raw_end,
     input wire shift_done,
+
+    input wire mb_done,
+    input wire mb_res_fail,
+    input wire mb_res_repaired,
 
     output wire        seq_busy,
     output wire        seq_test_mode,
@@ -67,8 +76,12 @@ module bdf_seq #(
     output wire       seq_res_clear,
     output wire       seq_res_ran,
     output wire       seq_res_aborted,
+    output wire       seq_res_mem_fail,
+    output wire       seq_res_mem_repaired,
 
     output wire seq_sess_start,
+    output wire seq_mb_start,
+    output wire seq_mb_abort,
     output wire seq_stop,
     output wire seq_scan_on,
     output wire seq_gates_open,
@@ -161,9 +174,12 @@ module bdf_seq #(
   reg rst_req_q;
   reg tp_load_q;
   reg sess_start_q;
+  reg mb_start_q;
   reg res_clear_q;
   reg res_ran_q;
   reg res_aborted_q;
+  reg res_mem_fail_q;
+  reg res_mem_repaired_q;
   reg [2:0] session_q;
   reg [2:0] sess_sel_q;
   reg [3:0] run_sessions_q;
@@ -203,7 +219,8 @@ module bdf_seq #(
       .NUM_DOMAINS(NUM_DOMAINS),
       .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_SEEDS(NUM_SEEDS),
-      .GOLDEN_DEPTH(GOLDEN_DEPTH)
+      .GOLDEN_DEPTH(GOLDEN_DEPTH),
+      .NUM_MEMS(NUM_MEMS)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -227,6 +244,10 @@ module bdf_seq #(
       .rf_sess_xslice(rf_sess_xslice),
       .rf_sess_diag_session(rf_sess_diag_session),
       .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_sess_mem_mode(rf_sess_mem_mode),
+      .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
+      .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
+      .rf_sess_mem_set(rf_sess_mem_set),
       .check_sess_sel(check_sess_sel),
       .check_session(check_session),
       .check_first_rerun(check_first_rerun),
@@ -344,6 +365,10 @@ module bdf_seq #(
 
   wire sess_complete = (seq_mode == MODE_RERUN) ? rerun_complete_q : load_last;
 
+  // End a memory session on the controller's done strobe
+  wire memory = (seq_mode == MODE_MEMORY);
+  wire sess_end = memory ? mb_done : shift_done;
+
   // Decode the abort requests
   wire abortable = (state_q == SEQ_CHECK) || (state_q == SEQ_ENTER) ||
       (state_q == SEQ_SETUP) || in_session;
@@ -416,41 +441,47 @@ module bdf_seq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= SEQ_IDLE;
-      step_q          <= 3'd0;
-      busy_q          <= 1'b0;
-      test_mode_q     <= 1'b0;
-      scan_on_q       <= 1'b0;
-      gates_open_q    <= 1'b1;
-      rst_req_q       <= 1'b0;
-      tp_load_q       <= 1'b0;
-      sess_start_q    <= 1'b0;
-      res_clear_q     <= 1'b0;
-      res_ran_q       <= 1'b0;
-      res_aborted_q   <= 1'b0;
-      session_q       <= 3'd0;
-      sess_sel_q      <= 3'd0;
-      run_sessions_q  <= 4'd0;
-      tap_started_q   <= 1'b0;
-      abort_pending_q <= 1'b0;
-      abort_source_q  <= RM_ABORT_SRC_NONE;
-      evt_done_q      <= 1'b0;
-      evt_aborted_q   <= 1'b0;
-      evt_timeout_q   <= 1'b0;
-      evt_cfg_error_q <= 1'b0;
-      cfg_code_q      <= CFG_OK;
-      cfg_session_q   <= 3'd0;
+      state_q            <= SEQ_IDLE;
+      step_q             <= 3'd0;
+      busy_q             <= 1'b0;
+      test_mode_q        <= 1'b0;
+      scan_on_q          <= 1'b0;
+      gates_open_q       <= 1'b1;
+      rst_req_q          <= 1'b0;
+      tp_load_q          <= 1'b0;
+      sess_start_q       <= 1'b0;
+      mb_start_q         <= 1'b0;
+      res_clear_q        <= 1'b0;
+      res_ran_q          <= 1'b0;
+      res_aborted_q      <= 1'b0;
+      res_mem_fail_q     <= 1'b0;
+      res_mem_repaired_q <= 1'b0;
+      session_q          <= 3'd0;
+      sess_sel_q         <= 3'd0;
+      run_sessions_q     <= 4'd0;
+      tap_started_q      <= 1'b0;
+      abort_pending_q    <= 1'b0;
+      abort_source_q     <= RM_ABORT_SRC_NONE;
+      evt_done_q         <= 1'b0;
+      evt_aborted_q      <= 1'b0;
+      evt_timeout_q      <= 1'b0;
+      evt_cfg_error_q    <= 1'b0;
+      cfg_code_q         <= CFG_OK;
+      cfg_session_q      <= 3'd0;
     end else begin
       // Clear the one-cycle pulses
-      tp_load_q       <= 1'b0;
-      sess_start_q    <= 1'b0;
-      res_clear_q     <= 1'b0;
-      res_ran_q       <= 1'b0;
-      res_aborted_q   <= 1'b0;
-      evt_done_q      <= 1'b0;
-      evt_aborted_q   <= 1'b0;
-      evt_timeout_q   <= 1'b0;
-      evt_cfg_error_q <= 1'b0;
+      tp_load_q          <= 1'b0;
+      sess_start_q       <= 1'b0;
+      mb_start_q         <= 1'b0;
+      res_clear_q        <= 1'b0;
+      res_ran_q          <= 1'b0;
+      res_aborted_q      <= 1'b0;
+      res_mem_fail_q     <= 1'b0;
+      res_mem_repaired_q <= 1'b0;
+      evt_done_q         <= 1'b0;
+      evt_aborted_q      <= 1'b0;
+      evt_timeout_q      <= 1'b0;
+      evt_cfg_error_q    <= 1'b0;
 
       // Keep the first abort and its source
       if (abort_request) begin
@@ -538,15 +569,18 @@ module bdf_seq #(
             end
           end else begin
             step_q       <= step_q + 3'd1;
-            sess_start_q <= (step_q == SETUP_LAUNCH);
+            sess_start_q <= (step_q == SETUP_LAUNCH) && !memory;
+            mb_start_q   <= (step_q == SETUP_LAUNCH) && memory;
             tp_load_q    <= (step_q == SETUP_LAUNCH) && (session_q != 3'd0);
           end
         end
 
         SEQ_RUN, SEQ_DRAIN: begin
-          if (shift_done) begin
-            res_ran_q     <= sess_complete || !abort_pending_q;
-            res_aborted_q <= !sess_complete && abort_pending_q;
+          if (sess_end) begin
+            res_ran_q          <= (sess_complete && !memory) || !abort_pending_q;
+            res_aborted_q      <= (!sess_complete || memory) && abort_pending_q;
+            res_mem_fail_q     <= memory && mb_res_fail;
+            res_mem_repaired_q <= memory && mb_res_repaired;
             if (abort_pending_q || last_session) begin
               state_q   <= SEQ_EXIT_STOP;
               step_q    <= STOP_SCAN_OFF;
@@ -555,7 +589,7 @@ module bdf_seq #(
               state_q <= SEQ_SETUP;
               step_q  <= SETUP_SELECT;
             end
-          end else if (abort_pending_q || load_last) begin
+          end else if (abort_pending_q || (load_last && !memory)) begin
             state_q <= SEQ_DRAIN;
           end
         end
@@ -602,8 +636,13 @@ module bdf_seq #(
   // both take effect at the same edge as cut_test_mode falls.
   wire release_now = (state_q == SEQ_EXIT_REQ) && rst_ack_sync;
 
+  // Clear the test points instead of loading them for a memory session. rf_sess_mode shows
+  // the session being entered or launched in every cycle in which tp_load_q is high.
+  wire tp_memory = (rf_sess_mode == MODE_MEMORY);
+
   assign seq_gates_open = gates_open_q || release_now;
-  assign seq_tp_clear = release_now;
+  assign seq_tp_load = tp_load_q && !tp_memory;
+  assign seq_tp_clear = release_now || (tp_load_q && tp_memory);
   // A re-run session ends after the raw unload of its last load, not at its load decision
   assign seq_stop = abort_pending_q || (load_last && (seq_mode != MODE_RERUN));
   assign seq_load_last = load_last;
@@ -616,8 +655,11 @@ module bdf_seq #(
   assign seq_state = state_q;
   assign seq_session = session_q;
   assign seq_scan_on = scan_on_q;
-  assign seq_tp_load = tp_load_q;
   assign seq_sess_start = sess_start_q;
+  assign seq_mb_start = mb_start_q;
+  assign seq_mb_abort = abort_pending_q;
+  assign seq_res_mem_fail = res_mem_fail_q;
+  assign seq_res_mem_repaired = res_mem_repaired_q;
   assign seq_res_clear = res_clear_q;
   assign seq_res_ran = res_ran_q;
   assign seq_res_aborted = res_aborted_q;

@@ -5,7 +5,8 @@ module bdf_seq_check #(
     parameter integer NUM_DOMAINS   = 2,
     parameter integer NUM_SESSIONS  = 4,
     parameter integer NUM_SEEDS     = 8,
-    parameter integer GOLDEN_DEPTH  = 32
+    parameter integer GOLDEN_DEPTH  = 32,
+    parameter integer NUM_MEMS      = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,6 +33,10 @@ module bdf_seq_check #(
     input wire [127:0] rf_sess_xslice,
     input wire [  2:0] rf_sess_diag_session,
     input wire [ 15:0] rf_sess_diag_interval,
+    input wire [  1:0] rf_sess_mem_mode,
+    input wire [  3:0] rf_sess_mem_algorithm,
+    input wire [  3:0] rf_sess_mem_backgrounds,
+    input wire [ 15:0] rf_sess_mem_set,
 
     output wire [2:0] check_sess_sel,
     output wire [2:0] check_session,
@@ -43,6 +48,7 @@ module bdf_seq_check #(
 
   `include "bdf_defs.vh"
   `include "bdf_regmap.vh"
+  `include "bdf_mbist_defs.vh"
 
   localparam integer MAX_DOMAINS = 8;
   localparam integer SEED_AVAIL_BITS = 7;
@@ -54,6 +60,9 @@ module bdf_seq_check #(
   localparam integer DOMAIN_VALID_VALUE = (1 << NUM_DOMAINS) - 1;
   localparam [3:0] SESSION_LIMIT = NUM_SESSIONS[3:0];
   localparam [7:0] DOMAIN_VALID = DOMAIN_VALID_VALUE[7:0];
+  localparam integer MEM_VALID_VALUE = (1 << NUM_MEMS) - 1;
+  localparam [15:0] MEM_VALID = MEM_VALID_VALUE[15:0];
+  localparam [3:0] ALGORITHM_LIMIT = MB_ALG_COUNT[3:0];
   localparam [5:0] PULSE_SLOTS = CAPTURE_SLOTS[5:0];
   localparam [RM_XSLICE_INDEX_WIDTH:0] XSLICE_LIMIT = MAX_CHAIN_LEN[RM_XSLICE_INDEX_WIDTH:0];
   localparam [6:0] INIT_LIMIT = 7'd64;
@@ -190,8 +199,13 @@ module bdf_seq_check #(
   end
 
   // Check the fields and find the table space left
+  wire mem_test = (rf_sess_mem_mode == MB_MODE_TEST) || (rf_sess_mem_mode == MB_MODE_REPAIR);
   reg [7:0] global_code_s1;
-  reg mode_bad_s1;
+  reg memory_s1;
+  reg mem_mode_bad_s1;
+  reg mem_set_bad_s1;
+  reg algorithm_bad_s1;
+  reg backgrounds_bad_s1;
   reg target_bad_s1;
   reg patterns_zero_s1;
   reg domains_bad_s1;
@@ -210,26 +224,34 @@ module bdf_seq_check #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      global_code_s1   <= CFG_OK;
-      mode_bad_s1      <= 1'b0;
-      target_bad_s1    <= 1'b0;
-      patterns_zero_s1 <= 1'b0;
-      domains_bad_s1   <= 1'b0;
-      pulses_bad_s1    <= 1'b0;
-      fill_bad_s1      <= 1'b0;
-      xslice_bad_s1    <= 1'b0;
-      init_bad_s1      <= 1'b0;
-      bist_s1          <= 1'b0;
-      patterns_s1      <= 24'd0;
-      reseed_s1        <= 24'd0;
-      checkpoint_s1    <= 24'd0;
-      seeds_over_s1    <= 1'b0;
-      goldens_over_s1  <= 1'b0;
-      seeds_avail_s1   <= {SEED_AVAIL_BITS{1'b0}};
-      goldens_avail_s1 <= {GOLDEN_AVAIL_BITS{1'b0}};
+      global_code_s1     <= CFG_OK;
+      memory_s1          <= 1'b0;
+      mem_mode_bad_s1    <= 1'b0;
+      mem_set_bad_s1     <= 1'b0;
+      algorithm_bad_s1   <= 1'b0;
+      backgrounds_bad_s1 <= 1'b0;
+      target_bad_s1      <= 1'b0;
+      patterns_zero_s1   <= 1'b0;
+      domains_bad_s1     <= 1'b0;
+      pulses_bad_s1      <= 1'b0;
+      fill_bad_s1        <= 1'b0;
+      xslice_bad_s1      <= 1'b0;
+      init_bad_s1        <= 1'b0;
+      bist_s1            <= 1'b0;
+      patterns_s1        <= 24'd0;
+      reseed_s1          <= 24'd0;
+      checkpoint_s1      <= 24'd0;
+      seeds_over_s1      <= 1'b0;
+      goldens_over_s1    <= 1'b0;
+      seeds_avail_s1     <= {SEED_AVAIL_BITS{1'b0}};
+      goldens_avail_s1   <= {GOLDEN_AVAIL_BITS{1'b0}};
     end else if (check_run && (check_step_q == STEP_FIELDS)) begin
       global_code_s1 <= global_code;
-      mode_bad_s1 <= !target_pass_q && (rf_sess_mode == MODE_RESERVED);
+      memory_s1 <= !target_pass_q && (rf_sess_mode == MODE_MEMORY);
+      mem_mode_bad_s1 <= (rf_sess_mem_mode == MB_MODE_RESERVED);
+      mem_set_bad_s1 <= (rf_sess_mem_set == 16'd0) || ((rf_sess_mem_set & ~MEM_VALID) != 16'd0);
+      algorithm_bad_s1 <= mem_test && (rf_sess_mem_algorithm >= ALGORITHM_LIMIT);
+      backgrounds_bad_s1 <= mem_test && (rf_sess_mem_backgrounds == 4'd0);
       target_bad_s1 <= target_pass_q && (target_high_q || (rf_sess_mode != MODE_BIST));
       bist_s1 <= (rf_sess_mode == MODE_BIST);
       init_bad_s1 <= (rf_sess_mode == MODE_TOPUP) && (rf_sess_init > INIT_LIMIT);
@@ -309,8 +331,18 @@ module bdf_seq_check #(
   always @* begin
     if (global_code_s1 != CFG_OK) begin
       check_code = global_code_s1;
-    end else if (mode_bad_s1) begin
-      check_code = CFG_ERR_MODE;
+    end else if (memory_s1) begin
+      if (mem_mode_bad_s1) begin
+        check_code = CFG_ERR_MEM_MODE;
+      end else if (mem_set_bad_s1) begin
+        check_code = CFG_ERR_MEM_SET;
+      end else if (algorithm_bad_s1) begin
+        check_code = CFG_ERR_ALGORITHM;
+      end else if (backgrounds_bad_s1) begin
+        check_code = CFG_ERR_BACKGROUNDS;
+      end else begin
+        check_code = CFG_OK;
+      end
     end else if (target_bad_s1) begin
       check_code = CFG_ERR_TARGET;
     end else if (patterns_zero_s1) begin

@@ -20,7 +20,8 @@ module bdf_shift_ctrl #(
     input  wire [                                      NUM_DOMAINS-1:0] seq_domains,
     input  wire [                                                  1:0] seq_mode,
     input  wire [                                                  6:0] seq_init,
-    output reg  [                                      NUM_DOMAINS-1:0] cut_se,
+    input  wire                                                         mb_active,
+    output wire [                                      NUM_DOMAINS-1:0] cut_se,
     output reg                                                          chan_strobe,
     output reg                                                          shift_pulse_early,
     output reg                                                          shift_capture_valid,
@@ -347,12 +348,18 @@ module bdf_shift_ctrl #(
   end
 
   // Drop scan enable for the capture slots of the domains in the set
+  reg [NUM_DOMAINS-1:0] shift_se_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_se <= {NUM_DOMAINS{1'b0}};
+      shift_se_q <= {NUM_DOMAINS{1'b0}};
     end else begin
-      cut_se <= {NUM_DOMAINS{seq_scan_on}} & ~({NUM_DOMAINS{shift_se_low_next}} & seq_domains);
+      shift_se_q <= {NUM_DOMAINS{seq_scan_on}} & ~({NUM_DOMAINS{shift_se_low_next}} & seq_domains);
     end
   end
+
+  // Hold every scan enable low for a memory session. mb_active is a register that rises and
+  // falls at the edges where cut_se must change, so the gate adds no other edge.
+  assign cut_se = shift_se_q & ~{NUM_DOMAINS{mb_active}};
 
 endmodule

@@ -17,6 +17,7 @@
 #define BDF_PARAM1       0x0008u
 #define BDF_PARAM2       0x000Cu
 #define BDF_PARAM3       0x0010u
+#define BDF_PARAM4       0x0014u
 #define BDF_CTRL         0x0020u
 #define BDF_RUN_CFG      0x0024u
 #define BDF_STATUS       0x0028u
@@ -40,6 +41,8 @@
 #define BDF_TP_OBS_OFFSET    0x0020u
 #define BDF_GOLDEN_BASE      0x4000u
 #define BDF_GOLDEN_STRIDE    0x0008u
+#define BDF_MEM_BASE         0x6000u
+#define BDF_MEM_STRIDE       0x0020u
 
 /* Window entries */
 #define BDF_SESSION_ADDR(s, offset) (BDF_SESSION_BASE + (s) * BDF_SESSION_STRIDE + (offset))
@@ -51,6 +54,7 @@
 #define BDF_TP_OBS_ADDR(s, i)       (BDF_TP_CTRL_ADDR(s, i) + BDF_TP_OBS_OFFSET)
 #define BDF_GOLDEN_LO_ADDR(i)       (BDF_GOLDEN_BASE + (i) * BDF_GOLDEN_STRIDE)
 #define BDF_GOLDEN_HI_ADDR(i)       (BDF_GOLDEN_LO_ADDR(i) + 4u)
+#define BDF_MEM_ADDR(m, offset)     (BDF_MEM_BASE + (m) * BDF_MEM_STRIDE + (offset))
 
 /* Session entry offsets */
 #define BDF_SESS_CTRL         0x00u
@@ -67,6 +71,8 @@
 #define BDF_SESS_XSLICE2      0x2Cu
 #define BDF_SESS_XSLICE3      0x30u
 #define BDF_SESS_DIAG         0x34u
+#define BDF_SESS_MBIST        0x38u
+#define BDF_SESS_MEM_SET      0x3Cu
 
 /* Result record offsets */
 #define BDF_RES_STATUS        0x00u
@@ -78,6 +84,18 @@
 #define BDF_RES_LAST_SIG_HI   0x18u
 #define BDF_RES_INTERVALS     0x1Cu
 
+/* Memory result window offsets, words 0 to 4 read-only */
+#define BDF_MEM_STATUS          0x00u
+#define BDF_MEM_FIRST_FAIL      0x04u
+#define BDF_MEM_SHADOW_ROWS_LO  0x08u
+#define BDF_MEM_SHADOW_ROWS_HI  0x0Cu
+#define BDF_MEM_SHADOW_COLS     0x10u
+#define BDF_MEM_APPLIED_ROWS_LO 0x14u
+#define BDF_MEM_APPLIED_ROWS_HI 0x18u
+#define BDF_MEM_APPLIED_COLS    0x1Cu
+#define BDF_MEM_WORDS           8u
+#define BDF_MEM_FIRST_RW_WORD   5u
+
 /* Identification */
 #define BDF_ID_VALUE 0xBDF00100u
 
@@ -85,7 +103,7 @@
 #define BDF_KEY_START 0x53545254u
 #define BDF_KEY_ABORT 0x41425254u
 
-/* PARAM0 to PARAM3 fields */
+/* PARAM0 to PARAM4 fields */
 #define BDF_PARAM0_NUM_CHAINS_SHIFT    0u
 #define BDF_PARAM0_NUM_CHAINS_MASK     0x0000FFFFu
 #define BDF_PARAM0_NUM_CHANNELS_SHIFT  16u
@@ -108,6 +126,14 @@
 #define BDF_PARAM3_NUM_TP_CTRL_MASK    0x0000FFFFu
 #define BDF_PARAM3_NUM_TP_OBS_SHIFT    16u
 #define BDF_PARAM3_NUM_TP_OBS_MASK     0xFFFF0000u
+#define BDF_PARAM4_NUM_MEMS_SHIFT         0u
+#define BDF_PARAM4_NUM_MEMS_MASK          0x0000001Fu
+#define BDF_PARAM4_MBIST_ADDR_WIDTH_SHIFT 8u
+#define BDF_PARAM4_MBIST_ADDR_WIDTH_MASK  0x00001F00u
+#define BDF_PARAM4_MBIST_PIPE_SHIFT       16u
+#define BDF_PARAM4_MBIST_PIPE_MASK        0x00070000u
+#define BDF_PARAM4_ADDR_WIDTH_SHIFT       BDF_PARAM4_MBIST_ADDR_WIDTH_SHIFT
+#define BDF_PARAM4_PIPE_SHIFT             BDF_PARAM4_MBIST_PIPE_SHIFT
 
 /* STATUS fields */
 #define BDF_STATUS_BUSY_BIT        0u
@@ -148,7 +174,9 @@
 #define BDF_STICKY_CONFIG_ERROR          (1u << BDF_STICKY_CONFIG_ERROR_BIT)
 #define BDF_STICKY_HANDSHAKE_TIMEOUT_BIT 5u
 #define BDF_STICKY_HANDSHAKE_TIMEOUT     (1u << BDF_STICKY_HANDSHAKE_TIMEOUT_BIT)
-#define BDF_STICKY_WIDTH                 6u
+#define BDF_STICKY_MEM_REPAIRED_BIT      6u
+#define BDF_STICKY_MEM_REPAIRED          (1u << BDF_STICKY_MEM_REPAIRED_BIT)
+#define BDF_STICKY_WIDTH                 7u
 #define BDF_STICKY_MASK                  ((1u << BDF_STICKY_WIDTH) - 1u)
 
 /* ERROR_INFO fields */
@@ -165,7 +193,7 @@
 #define BDF_CFG_ERR_DIV           2u
 #define BDF_CFG_ERR_SE_PRE        3u
 #define BDF_CFG_ERR_SE_POST       4u
-#define BDF_CFG_ERR_MODE          5u
+#define BDF_CFG_ERR_MEM_MODE      5u
 #define BDF_CFG_ERR_PATTERNS      6u
 #define BDF_CFG_ERR_DOMAINS       7u
 #define BDF_CFG_ERR_PULSES        8u
@@ -176,6 +204,9 @@
 #define BDF_CFG_ERR_XSLICE        13u
 #define BDF_CFG_ERR_TARGET        14u
 #define BDF_CFG_ERR_INTERVAL      15u
+#define BDF_CFG_ERR_MEM_SET       16u
+#define BDF_CFG_ERR_ALGORITHM     17u
+#define BDF_CFG_ERR_BACKGROUNDS   18u
 
 /* Abort sources in ERROR_INFO */
 #define BDF_ABORT_SRC_NONE      0u
@@ -220,7 +251,7 @@
 #define BDF_MODE_BIST     0u
 #define BDF_MODE_TOPUP    1u
 #define BDF_MODE_RERUN    2u
-#define BDF_MODE_RESERVED 3u
+#define BDF_MODE_MEMORY   3u
 
 /* Low-toggle fill settings */
 #define BDF_FILL_OFF   0u
@@ -267,6 +298,18 @@
 #define BDF_RES_FAIL        (1u << BDF_RES_FAIL_BIT)
 #define BDF_RES_ABORTED_BIT 2u
 #define BDF_RES_ABORTED     (1u << BDF_RES_ABORTED_BIT)
+#define BDF_RES_REPAIRED_BIT 3u
+#define BDF_RES_REPAIRED     (1u << BDF_RES_REPAIRED_BIT)
+
+/* Session MBIST and MEM_SET fields */
+#define BDF_MBIST_MODE_SHIFT        0u
+#define BDF_MBIST_MODE_MASK         (0x3u << BDF_MBIST_MODE_SHIFT)
+#define BDF_MBIST_ALGORITHM_SHIFT   4u
+#define BDF_MBIST_ALGORITHM_MASK    (0xFu << BDF_MBIST_ALGORITHM_SHIFT)
+#define BDF_MBIST_BACKGROUNDS_SHIFT 8u
+#define BDF_MBIST_BACKGROUNDS_MASK  (0xFu << BDF_MBIST_BACKGROUNDS_SHIFT)
+#define BDF_MEM_SET_WIDTH           16u
+#define BDF_MEM_SET_MASK            ((1u << BDF_MEM_SET_WIDTH) - 1u)
 
 /* Interval fields */
 #define BDF_INTERVAL_WIDTH 16u

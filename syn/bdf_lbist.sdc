@@ -70,6 +70,23 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 set cut_outputs [get_ports {cut_si[*] cut_se[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
 set_multicycle_path -hold 1 -to $cut_outputs
 
+# Memory BIST bus and result chain
+# The bus carries a new operation every cycle and the collars take it one period after the
+# block drives it, so these ports are single-cycle paths and stay outside the hold
+# exception of the scan ports. The collars and the wiring get the rest of the period, and
+# the integrator keeps every memory domain clock within 2.0 ns of clk at the block.
+set mbist_out_max 6.0
+set mbist_out_min 0.5
+set mbist_in_max 6.0
+set mbist_in_min 0.5
+set mbist_outputs [get_ports {mbist_cmd_op[*] mbist_cmd_addr[*] mbist_cmd_data
+  mbist_cmd_background[*] mbist_cmd_element[*] mbist_cmd_pass mbist_cmd_repair
+  mbist_mem_sel[*] mbist_chain_si}]
+set_output_delay -clock clk -max $mbist_out_max $mbist_outputs
+set_output_delay -clock clk -min $mbist_out_min $mbist_outputs
+set_input_delay -clock clk -max $mbist_in_max [get_ports mbist_chain_so]
+set_input_delay -clock clk -min $mbist_in_min [get_ports mbist_chain_so]
+
 # JTAG, launched and captured on tck
 # The instruction register, the SIBs and the segments load on the falling edge of tck,
 # as the TDO flops do. Their paths to and from the rising-edge flops get half a tck

@@ -29,8 +29,9 @@ export VERILOG_INCLUDE_DIRS = $(BDF_ROOT)/rtl/include
 BDF_REDUCED := NUM_CHAINS=32 NUM_SESSIONS=4 NUM_SEEDS=8 NUM_TP_CTRL=16 NUM_TP_OBS=16
 BDF_LIST := $(BDF_ROOT)/rtl/bdf_lbist_$(if $(filter reduced,$(BDF_BUILD)),large,$(BDF_BUILD)).f
 BDF_OVERRIDES := $(if $(filter reduced,$(BDF_BUILD)),$(BDF_REDUCED))
+# The file list escapes the quote of a sized literal for slang, so drop the backslash
 BDF_PARAMS := $(shell sed -n $(foreach p,$(BDF_OVERRIDES),-e 's/^-G$(firstword $(subst =, ,$(p)))=.*$$/-G$(p)/') \
-  -e 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(BDF_LIST))
+  -e 's/\\//g' -e 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(BDF_LIST))
 ifeq ($(strip $(BDF_PARAMS)),)
   $(error no parameters read from $(BDF_LIST))
 endif

@@ -60,13 +60,13 @@ module bdf_bridge_formal (
   logic [3:0] taken_tag_q;
   logic [SEGMENTS-1:0] segment_clk_reset_q;
 
-  logic [6:0] bridge_tck_done;
+  logic [7:0] bridge_tck_done;
   logic [31:0] bridge_tck_rdata;
   logic bridge_tck_error;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      segment_busy_q <= '0;
+      segment_busy_q  <= '0;
       segment_write_q <= '0;
       for (int segment = 0; segment < SEGMENTS; segment++) begin
         segment_offset_q[segment] <= 2'd0;
@@ -81,9 +81,9 @@ module bdf_bridge_formal (
           segment_write_q[segment]  <= segment_write;
           segment_offset_q[segment] <= segment_offset;
 `ifdef ANSWER
-          segment_data_q[segment]   <= {28'd0, segment_data[3:0]};
+          segment_data_q[segment] <= {28'd0, segment_data[3:0]};
 `else
-          segment_data_q[segment]   <= {segment_data, tag_pick + 4'(segment)};
+          segment_data_q[segment] <= {segment_data, tag_pick + 4'(segment)};
 `endif
         end else if (bridge_tck_done[segment]) begin
           segment_busy_q[segment] <= 1'b0;
@@ -162,14 +162,14 @@ module bdf_bridge_formal (
   end
 
   // Design under proof
-  logic [  6:0] ijtag_busy;
-  logic [  6:0] ijtag_write;
-  logic [ 97:0] ijtag_offset;
-  logic [223:0] ijtag_wdata;
+  logic [  7:0] ijtag_busy;
+  logic [  7:0] ijtag_write;
+  logic [111:0] ijtag_offset;
+  logic [255:0] ijtag_wdata;
 
   always_comb begin
-    ijtag_busy   = {5'd0, segment_busy_q};
-    ijtag_write  = {5'd0, segment_write_q};
+    ijtag_busy   = {6'd0, segment_busy_q};
+    ijtag_write  = {6'd0, segment_write_q};
     ijtag_offset = '0;
     ijtag_wdata  = '0;
     for (int segment = 0; segment < SEGMENTS; segment++) begin

@@ -10,6 +10,7 @@ module bdf_gate_formal (
     input wire        shift_pulse_early,
     input wire        shift_capture_valid,
     input wire [ 3:0] shift_capture_slot,
+    input wire [ 1:0] mb_domains_run,
     input wire        enable_settle
 );
 
@@ -28,6 +29,7 @@ module bdf_gate_formal (
       .shift_pulse_early(shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot(shift_capture_slot),
+      .mb_domains_run(mb_domains_run),
       .cut_clk(cut_clk)
   );
 

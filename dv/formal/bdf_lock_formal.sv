@@ -232,6 +232,10 @@ module bdf_lock_formal (
         .rf_sess_xslice(rf_sess_xslice),
         .rf_sess_diag_session(rf_sess_diag_session),
         .rf_sess_diag_interval(rf_sess_diag_interval),
+        .rf_sess_mem_mode(),
+        .rf_sess_mem_algorithm(),
+        .rf_sess_mem_backgrounds(),
+        .rf_sess_mem_set(),
         .rf_tp_ctrl(rf_tp_ctrl),
         .rf_tp_obs(rf_tp_obs),
         .rf_seed(rf_seed),
@@ -262,6 +266,8 @@ module bdf_lock_formal (
         .seq_res_clear(seq_res_clear),
         .seq_res_ran(seq_res_ran),
         .seq_res_aborted(seq_res_aborted),
+        .seq_res_mem_fail(1'b0),
+        .seq_res_mem_repaired(1'b0),
         .diag_golden_req(diag_golden_req),
         .diag_golden_index(diag_golden_index),
         .diag_res_update(diag_res_update),
@@ -269,7 +275,14 @@ module bdf_lock_formal (
         .diag_res_interval(diag_res_interval),
         .diag_res_pattern(diag_res_pattern),
         .diag_res_signature(diag_res_signature),
-        .diag_evt_fail(diag_evt_fail)
+        .diag_evt_fail(diag_evt_fail),
+        .mb_win_rd_index(4'd0),
+        .mb_win_rd_word(3'd0),
+        .rf_win_rdata(),
+        .mb_win_we(1'b0),
+        .mb_win_wr_index(4'd0),
+        .mb_win_wr_word(3'd0),
+        .mb_win_wdata(32'd0)
     );
 
     assign start[copy] = rf_start;

@@ -107,6 +107,7 @@ module bdf_occ_formal (
       .seq_domains(cfg_domains),
       .seq_mode(cfg_mode),
       .seq_init(cfg_init),
+      .mb_active(1'b0),
       .cut_se(cut_se),
       .chan_strobe(chan_strobe),
       .shift_pulse_early(shift_pulse_early),
@@ -139,6 +140,7 @@ module bdf_occ_formal (
       .shift_pulse_early(shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot(shift_capture_slot),
+      .mb_domains_run({NUM_DOMAINS{1'b0}}),
       .cut_clk(cut_clk)
   );
 

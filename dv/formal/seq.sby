@@ -22,6 +22,7 @@ prep -top bdf_seq_formal
 [files]
 ../../rtl/include/bdf_defs.vh
 ../../rtl/include/bdf_regmap.vh
+../../rtl/include/bdf_mbist_defs.vh
 ../../rtl/tech/bdf_sync.v
 ../../rtl/tech/bdf_clock_gate.v
 ../../rtl/bdf_seq_check.v

@@ -23,6 +23,7 @@ MAX_MASK_WORDS = 16
 MAX_TP_WORDS = 8
 MAX_GOLDENS = 1024
 MAX_DOMAINS = 8
+MAX_MEMS = 16
 
 LOCALPARAM = re.compile(r"localparam\s+(?:\[(\d+):(\d+)\]|integer)\s+(\w+)\s*=\s*([^;]+);")
 LITERAL = re.compile(r"(\d+)'([hdb])([0-9a-fA-F_]+)")
@@ -82,7 +83,8 @@ def parse_param_fields(path):
         fields[register] = (int(address, 16),
                             [(int(lo), int(hi), name) for hi, lo, name in entries])
     found = sorted(fields)
-    assert found == ["PARAM0", "PARAM1", "PARAM2", "PARAM3"], f"PARAM rows found: {found}"
+    assert found == ["PARAM0", "PARAM1", "PARAM2", "PARAM3", "PARAM4"], \
+        f"PARAM rows found: {found}"
     return fields
 
 
@@ -147,6 +149,9 @@ def expected_calls(regmap):
                        if k.startswith("RM_SESS_") and not k.endswith(fields)]
     result_offsets = [v for k, v in regmap.items()
                       if k.startswith("RM_RES_") and not k.endswith(fields)]
+    window_constants = ("RM_MEM_BASE", "RM_MEM_STRIDE", "RM_MEM_WORDS", "RM_MEM_FIRST_RW_WORD")
+    memory_offsets = [v for k, v in regmap.items() if k.startswith("RM_MEM_")
+                      and not k.endswith(fields) and k not in window_constants]
     for session in range(MAX_SESSIONS):
         for offset in session_offsets:
             value = regmap["RM_SESSION_BASE"] + session * regmap["RM_SESSION_STRIDE"] + offset
@@ -158,6 +163,10 @@ def expected_calls(regmap):
             value = regmap["RM_TP_BASE"] + session * regmap["RM_TP_STRIDE"] + 4 * word
             calls.append(("BDF_TP_CTRL_ADDR", (session, word), value))
             calls.append(("BDF_TP_OBS_ADDR", (session, word), value + regmap["RM_TP_OBS_OFFSET"]))
+    for memory in range(MAX_MEMS):
+        for offset in memory_offsets:
+            value = regmap["RM_MEM_BASE"] + memory * regmap["RM_MEM_STRIDE"] + offset
+            calls.append(("BDF_MEM_ADDR", (memory, offset), value))
     for seed in range(MAX_SEEDS):
         value = regmap["RM_SEED_BASE"] + seed * regmap["RM_SEED_STRIDE"]
         calls.append(("BDF_SEED_LO_ADDR", (seed,), value))

@@ -1,8 +1,12 @@
 // Checker bindings for simulation
 
 bind bdf_lbist_top bdf_top_checker #(
-    .NUM_DOMAINS (NUM_DOMAINS),
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_DOMAINS     (NUM_DOMAINS),
+    .NUM_CHANNELS    (NUM_CHANNELS),
+    .NUM_MEMS        (NUM_MEMS),
+    .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
+    .TP_CTRL_BITS    (TP_CTRL_BITS),
+    .TP_OBS_BITS     (TP_OBS_BITS)
 ) u_top_checker (
     .clk(clk),
     .rst_n(rst_sync_n),
@@ -11,7 +15,19 @@ bind bdf_lbist_top bdf_top_checker #(
     .chan_out(chan_out),
     .chan_strobe(chan_strobe),
     .rst_req(rst_req),
-    .rst_ack(rst_ack)
+    .rst_ack(rst_ack),
+    .cut_tp_ctrl_en(cut_tp_ctrl_en),
+    .cut_tp_obs_en(cut_tp_obs_en),
+    .mb_active(mb_active),
+    .mbist_cmd_op(mbist_cmd_op),
+    .mbist_cmd_addr(mbist_cmd_addr),
+    .mbist_cmd_data(mbist_cmd_data),
+    .mbist_cmd_background(mbist_cmd_background),
+    .mbist_cmd_element(mbist_cmd_element),
+    .mbist_cmd_pass(mbist_cmd_pass),
+    .mbist_cmd_repair(mbist_cmd_repair),
+    .mbist_mem_sel(mbist_mem_sel),
+    .mbist_chain_si(mbist_chain_si)
 );
 
 bind bdf_lbist_top bdf_apb_checker #(
@@ -51,6 +67,7 @@ bind bdf_lbist_top bdf_occ_checker #(
     .shift_load_start(shift_load_start),
     .shift_raw_first(shift_raw_first),
     .shift_window_w0(shift_window_w0),
+    .mb_domains_run(mb_domains_run),
     .occ_enable(u_occ.occ_enable_q)
 );
 
@@ -72,6 +89,7 @@ bind bdf_lbist_top bdf_shift_checker #(
     .seq_domains(seq_domains),
     .seq_mode(seq_mode),
     .seq_init(seq_init),
+    .mb_active(mb_active),
     .cut_se(cut_se),
     .chan_strobe(chan_strobe),
     .shift_pulse_early(shift_pulse_early),
@@ -150,6 +168,7 @@ bind bdf_lbist_top bdf_tap_checker u_tap_checker (
     .tap_ir(u_tap.tap_ir_q),
     .tap_ir_shift(u_tap.tap_ir_shift_q),
     .ijtag_open({
+      u_ijtag.g_sib[7].ijtag_open_q,
       u_ijtag.g_sib[6].ijtag_open_q,
       u_ijtag.g_sib[5].ijtag_open_q,
       u_ijtag.g_sib[4].ijtag_open_q,
@@ -225,7 +244,7 @@ bind bdf_regfile bdf_lock_checker u_lock_checker (
     .locked(locked),
     .abort_accept(abort_accept),
     .table_write(register_write && (session_mapped || in_seed || in_mask || tp_ctrl_mapped ||
-        tp_obs_mapped)),
+        tp_obs_mapped || in_mem)),
     .golden_write(golden_start && req_write),
     .run_cfg_q(run_cfg_q),
     .irq_en_q(irq_en_q),

@@ -18,6 +18,7 @@ module bdf_occ_checker #(
     input wire                   shift_load_start,
     input wire                   shift_raw_first,
     input wire                   shift_window_w0,
+    input wire [NUM_DOMAINS-1:0] mb_domains_run,
     input wire [NUM_DOMAINS-1:0] occ_enable
 );
 
@@ -72,6 +73,15 @@ module bdf_occ_checker #(
   logic [2*NUM_DOMAINS-1:0] pulse_count_q;
   logic [4*NUM_DOMAINS-1:0] pulse_start_q;
   logic gates_open_q;
+  logic [NUM_DOMAINS-1:0] memory_run_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      memory_run_q <= '0;
+    end else begin
+      memory_run_q <= mb_domains_run;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,16 +168,22 @@ module bdf_occ_checker #(
       capture_pulse_present :
       assert property (@(posedge clk) disable iff (!rst_n) capture_expected |-> occ_enable[domain]);
 
-      // No pulse with the gates closed other than the programmed ones
+      // No pulse with the gates closed other than the programmed ones and those of a memory
+      // session, which come two edges after the run domain bit
       no_stray_pulse :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !gates_open_q && occ_enable[domain] |-> shift_expected || capture_expected);
+          !gates_open_q && occ_enable[domain] |->
+          shift_expected || capture_expected || memory_run_q[domain]);
+
+      memory_run_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          memory_run_q[domain] |-> occ_enable[domain]);
 
       // A domain outside the set gets no capture pulse
       outside_set_no_capture :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !domains_q[domain] && capture_age_q != 6'd0 && !gates_open_q && !shift_expected
-          |-> !occ_enable[domain]);
+          !domains_q[domain] && capture_age_q != 6'd0 && !gates_open_q && !shift_expected &&
+          !memory_run_q[domain] |-> !occ_enable[domain]);
 
       // Exactly COUNT_d capture pulses per window
       capture_count_exact :

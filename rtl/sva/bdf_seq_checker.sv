@@ -11,6 +11,7 @@ module bdf_seq_checker (
     input wire       seq_gates_open,
     input wire       seq_rst_req,
     input wire       seq_sess_start,
+    input wire       seq_mb_start,
     input wire       seq_tp_load,
     input wire       seq_evt_done,
     input wire       seq_evt_aborted,
@@ -39,6 +40,10 @@ module bdf_seq_checker (
   seq_start_gates_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sess_start |-> !seq_gates_open && seq_scan_on && seq_test_mode);
+
+  seq_mb_start_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_mb_start |-> !seq_gates_open && seq_scan_on && seq_test_mode && !seq_sess_start);
 
   // Exit order
   seq_rst_req_after_scan_off :

@@ -58,8 +58,8 @@ module bdf_seq_cover (
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SE_PRE));
   cover_cfg_se_post :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SE_POST));
-  cover_cfg_mode :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_MODE));
+  cover_cfg_mem_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_MEM_MODE));
   cover_cfg_patterns :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_PATTERNS));
   cover_cfg_domains :
@@ -80,6 +80,12 @@ module bdf_seq_cover (
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_TARGET));
   cover_cfg_interval :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_INTERVAL));
+  cover_cfg_mem_set :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_MEM_SET));
+  cover_cfg_algorithm :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_ALGORITHM));
+  cover_cfg_backgrounds :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_BACKGROUNDS));
 
   // Abort arrival by sequencer state
   cover_abort_in_check :

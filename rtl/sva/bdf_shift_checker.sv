@@ -18,6 +18,7 @@ module bdf_shift_checker #(
     input wire [NUM_DOMAINS-1:0] seq_domains,
     input wire [            1:0] seq_mode,
     input wire [            6:0] seq_init,
+    input wire                   mb_active,
     input wire [NUM_DOMAINS-1:0] cut_se,
     input wire                   chan_strobe,
     input wire                   shift_pulse_early,
@@ -157,7 +158,7 @@ module bdf_shift_checker #(
       seq_sess_start |-> seq_window == window_expected && seq_nslot != 5'd0 &&
       (!topup || seq_init != 7'd0));
 
-  // Scan enable falls only at W0
+  // Scan enable falls only at W0 or at the start of a memory session
   se_falls_at_w0 :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       seq_scan_on
@@ -165,7 +166,7 @@ module bdf_shift_checker #(
       cut_se
   ) & ~cut_se) != '0 |-> $past(
       shift_window_w0
-  ));
+  ) || mb_active);
 
   // Scan enable stays low for SE_PRE + NSLOT cycles in the set
   se_low_in_capture :
@@ -177,7 +178,7 @@ module bdf_shift_checker #(
   se_high_otherwise :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       seq_scan_on
-  ) |-> (cut_se | (domains_q & {NUM_DOMAINS{capture_low}})) == '1);
+  ) && !mb_active |-> (cut_se | (domains_q & {NUM_DOMAINS{capture_low}})) == '1);
 
   se_low_without_scan :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(seq_scan_on) |-> cut_se == '0);

@@ -1,8 +1,12 @@
 // Port-level invariants
 
 module bdf_top_checker #(
-    parameter integer NUM_DOMAINS  = 2,
-    parameter integer NUM_CHANNELS = 2
+    parameter integer NUM_DOMAINS      = 2,
+    parameter integer NUM_CHANNELS     = 2,
+    parameter integer NUM_MEMS         = 4,
+    parameter integer MBIST_ADDR_WIDTH = 12,
+    parameter integer TP_CTRL_BITS     = 16,
+    parameter integer TP_OBS_BITS      = 16
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -11,7 +15,20 @@ module bdf_top_checker #(
     input wire [NUM_CHANNELS-1:0] chan_out,
     input wire                    chan_strobe,
     input wire                    rst_req,
-    input wire                    rst_ack
+    input wire                    rst_ack,
+
+    input wire [    TP_CTRL_BITS-1:0] cut_tp_ctrl_en,
+    input wire [     TP_OBS_BITS-1:0] cut_tp_obs_en,
+    input wire                        mb_active,
+    input wire [                 2:0] mbist_cmd_op,
+    input wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
+    input wire                        mbist_cmd_data,
+    input wire [                 1:0] mbist_cmd_background,
+    input wire [                 2:0] mbist_cmd_element,
+    input wire                        mbist_cmd_pass,
+    input wire                        mbist_cmd_repair,
+    input wire [        NUM_MEMS-1:0] mbist_mem_sel,
+    input wire                        mbist_chain_si
 );
 
   // Arm the checks once reset has been seen
@@ -48,6 +65,19 @@ module bdf_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $rose(
       rst_req
   ) |-> cut_test_mode && (cut_se == {NUM_DOMAINS{1'b0}}));
+
+  // The memory BIST ports are quiet in mission mode, so no collar sees a selection or an
+  // operation while its memory belongs to the CUT logic
+  a_memory_bist_quiet_in_mission :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+      !cut_test_mode |-> mbist_mem_sel == '0 && mbist_cmd_op == '0 && mbist_cmd_addr == '0 &&
+      !mbist_cmd_data && mbist_cmd_background == '0 && mbist_cmd_element == '0 &&
+      !mbist_cmd_pass && !mbist_cmd_repair && !mbist_chain_si);
+
+  // A memory session runs with scan enable low and no test point
+  a_memory_session_scan_off :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+      mb_active |-> cut_test_mode && cut_se == '0 && cut_tp_ctrl_en == '0 && cut_tp_obs_en == '0);
 
   // Request released only after the CUT left test mode
   a_release_after_mission :

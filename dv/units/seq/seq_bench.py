@@ -27,7 +27,8 @@ CONTROL_OUTPUTS = [
     "busy", "test_mode", "tap_started", "rst_req", "state", "session", "pattern",
     "sess_sel", "seed_index", "evt_done", "evt_aborted", "evt_timeout", "evt_cfg_error",
     "cfg_code", "cfg_session", "evt_hs_timeout", "abort_source", "res_clear", "res_ran",
-    "res_aborted", "sess_start", "stop", "scan_on", "gates_open", "tp_load", "tp_clear",
+    "res_aborted", "res_mem_fail", "res_mem_repaired", "sess_start", "mb_start", "mb_abort",
+    "stop", "scan_on", "gates_open", "tp_load", "tp_clear",
     "load_first", "interval_end", "reseed_next", "interval", "load_last", "ff_load", "ff_step",
 ]
 FIELD_OUTPUTS = [
@@ -37,7 +38,7 @@ FIELD_OUTPUTS = [
 SESSION_INPUTS = [
     "mode", "domains", "fill", "dyn_mask", "init", "patterns", "reseed", "checkpoint",
     "seed_base", "golden_base", "pulse_count", "pulse_start", "mask_seed", "xslice",
-    "diag_session", "diag_interval",
+    "diag_session", "diag_interval", "mem_mode", "mem_algorithm", "mem_backgrounds", "mem_set",
 ]
 
 
@@ -58,6 +59,7 @@ class Params:
     num_sessions: int = 4
     num_seeds: int = 8
     golden_depth: int = 32
+    num_mems: int = 4
 
     def generics(self):
         return {
@@ -68,6 +70,7 @@ class Params:
             "NUM_SESSIONS": self.num_sessions,
             "NUM_SEEDS": self.num_seeds,
             "GOLDEN_DEPTH": self.golden_depth,
+            "NUM_MEMS": self.num_mems,
         }
 
     @classmethod
@@ -80,6 +83,7 @@ class Params:
             num_sessions=int(dut.NUM_SESSIONS.value),
             num_seeds=int(dut.NUM_SEEDS.value),
             golden_depth=int(dut.GOLDEN_DEPTH.value),
+            num_mems=int(dut.NUM_MEMS.value),
         )
 
 
@@ -101,6 +105,10 @@ class Session:
     xslice: int = 0
     diag_session: int = 0
     diag_interval: int = 0
+    mem_mode: int = 0
+    mem_algorithm: int = 0
+    mem_backgrounds: int = 0
+    mem_set: int = 0
 
     def count(self, domain):
         return ((self.pulse_count >> (2 * domain)) & 0x3) + 1
@@ -147,7 +155,10 @@ def expected_check(cfg, params):
     for index in range(count):
         sess = cfg.session(index)
         if sess.mode == 3:
-            return 5, index
+            code = memory_code(sess, params)
+            if code:
+                return code, index
+            continue
         if sess.mode == 2:
             # A re-run checks its target's fields as a BIST session's, under its own index
             if sess.diag_session >= params.num_sessions or \
@@ -164,6 +175,19 @@ def expected_check(cfg, params):
         if code:
             return code, index
     return 0, 0
+
+
+def memory_code(sess, params):
+    """First failing code of a memory session, 0 when none fails; its other fields are ignored."""
+    if sess.mem_mode == 3:
+        return 5
+    if sess.mem_set == 0 or sess.mem_set >> params.num_mems:
+        return 16
+    if sess.mem_mode in (0, 1) and sess.mem_algorithm > 2:
+        return 17
+    if sess.mem_mode in (0, 1) and sess.mem_backgrounds == 0:
+        return 18
+    return 0
 
 
 def interval_count(sess):
@@ -333,6 +357,8 @@ def spoil_session(rng, sess, params):
             sess = replace(sess, mode=rng.randint(1, 3), init=rng.randint(0, 127))
             if sess.mode == 2:
                 sess = spoil_rerun(rng, sess, params)
+            elif sess.mode == 3:
+                sess = spoil_memory(rng, sess, params)
         elif choice == 1:
             sess = replace(sess, patterns=0)
         elif choice == 2:
@@ -362,6 +388,26 @@ def spoil_session(rng, sess, params):
             entry = (1 << 15) | rng.randint(params.max_chain_len, 0x1FFF)
             xslice = (sess.xslice & ~(0xFFFF << (16 * index))) | (entry << (16 * index))
             sess = replace(sess, dyn_mask=1, xslice=xslice)
+    return sess
+
+
+def spoil_memory(rng, sess, params):
+    """A memory session that fails one of codes 5, 16, 17 and 18, or more than one."""
+    mem_all = (1 << params.num_mems) - 1
+    sess = replace(sess, mem_mode=rng.randint(0, 2), mem_algorithm=rng.randint(0, 2),
+                   mem_backgrounds=rng.randint(1, 15), mem_set=rng.randint(1, mem_all))
+    for _ in range(rng.randint(1, 2)):
+        choice = rng.randint(0, 3)
+        if choice == 0:
+            sess = replace(sess, mem_mode=3)
+        elif choice == 1:
+            outside = rng.getrandbits(16) & ~mem_all & 0xFFFF
+            sess = replace(sess, mem_set=0 if not outside or rng.randint(0, 1) else
+                           sess.mem_set | outside)
+        elif choice == 2:
+            sess = replace(sess, mem_mode=rng.randint(0, 1), mem_algorithm=rng.randint(3, 15))
+        else:
+            sess = replace(sess, mem_mode=rng.randint(0, 1), mem_backgrounds=0)
     return sess
 
 
@@ -423,7 +469,7 @@ class ShiftModel:
         if sample["rf_start"]:
             self.run_first = len(self.sessions)
         if sample["sess_start"] and self.active is None:
-            index = len(self.sessions) - self.run_first
+            index = sample["session"]
             sess = applied_session(cfg.session(index), cfg)
             div = DIV_BY_SELECT.get(cfg.div_sel, 8)
             self.active = {
@@ -557,7 +603,7 @@ class SeqBench:
         self.write("rst_n", 1)
         for name in ["rf_start", "rf_start_tap", "rf_abort", "rf_abort_tap",
                      "tap_reset_level", "rst_ack", "shift_load_start", "shift_raw_end",
-                     "shift_done"]:
+                     "shift_done", "mb_done", "mb_res_fail", "mb_res_repaired"]:
             self.write(name, 0)
         self.drive_globals()
         self.drive_session_fields(0)
@@ -599,7 +645,8 @@ class SeqBench:
             await FallingEdge(self.dut.clk)
             sample = {name: self.read(handle) for name, handle in self.handles.items()}
             for name in ["rf_start", "rf_start_tap", "rf_abort", "tap_reset_level", "rst_ack",
-                         "shift_load_start", "shift_done"]:
+                         "shift_load_start", "shift_done", "mb_done", "mb_res_fail",
+                         "mb_res_repaired"]:
                 sample[name] = self.written.get(name, 0)
             if sample["sess_start"] or sample["shift_done"]:
                 self.fields[cycle] = {name: self.read(handle)

@@ -17,9 +17,12 @@ from seq_bench import (
     SeqBench,
     Session,
     ceil_div,
+    cycles_where,
     check_check_phase,
+    check_end_events,
     check_full_run,
     expected_check,
+    first_where,
     make_rng,
     progress,
     random_config,
@@ -106,7 +109,17 @@ def config_error_cases(params):
         ("global order 3", replace(base, se_pre=0, se_post=0), 3),
         ("se_post zero", replace(base, se_post=0), 4),
         ("global before session", with_session(replace(base, se_post=0), 0, mode=3), 4),
-        ("mode 3", with_session(base, 0, mode=3), 5),
+        ("memory mode 3", with_session(base, 0, mode=3, mem_mode=3, mem_set=1,
+                                       mem_backgrounds=1), 5),
+        ("memory mode before set", with_session(base, 0, mode=3, mem_mode=3), 5),
+        ("empty memory set", with_session(base, 0, mode=3, mem_backgrounds=1), 16),
+        ("set before algorithm", with_session(base, 0, mode=3, mem_algorithm=3), 16),
+        ("algorithm 3", with_session(base, 0, mode=3, mem_set=1, mem_algorithm=3,
+                                     mem_backgrounds=1), 17),
+        ("algorithm before backgrounds", with_session(base, 0, mode=3, mem_mode=1, mem_set=1,
+                                                      mem_algorithm=15), 17),
+        ("no background", with_session(base, 0, mode=3, mem_mode=1, mem_set=1,
+                                       mem_algorithm=2), 18),
         ("top-up accepted", with_session(base, 0, mode=1), 0),
         ("re-run of itself", with_session(base, 0, mode=2, diag_session=0), 14),
         ("top-up init past 64", with_session(base, 0, mode=1, init=100), 12),
@@ -114,7 +127,7 @@ def config_error_cases(params):
         ("top-up ignores the seed table", with_session(base, 0, mode=1, **seeds_over), 0),
         ("init before X slice", with_session(base, 0, mode=1, init=65, dyn_mask=1,
                                              xslice=0x8000 | params.max_chain_len), 12),
-        ("mode before patterns", with_session(base, 0, mode=3, patterns=0), 5),
+        ("memory mode before patterns", with_session(base, 0, mode=3, mem_mode=3, patterns=0), 5),
         ("no patterns", with_session(base, 0, patterns=0), 6),
         ("patterns before domains", with_session(base, 0, patterns=0, domains=0), 6),
         ("empty domain set", with_session(base, 0, domains=0), 7),
@@ -143,6 +156,10 @@ def config_error_cases(params):
     ]
     if params.num_sessions < 15:
         cases.append(("too many sessions", replace(base, run_sessions=params.num_sessions + 1), 1))
+    if params.num_mems < 16:
+        cases.append(("memory past the build",
+                      with_session(base, 0, mode=3, mem_set=1 << params.num_mems,
+                                   mem_backgrounds=1), 16))
     if params.num_domains < 8:
         cases.append(("domain past the build",
                       with_session(base, 0, domains=1 << params.num_domains), 7))
@@ -164,6 +181,17 @@ def config_error_cases(params):
         pair = base_config(params, sessions=2)
         target = pair.sessions[0]
         intervals = ceil_div(target.patterns, target.checkpoint) if target.checkpoint else 1
+        # A later failing session shows that the memory session passed its own check
+        cases.append(("memory session ignores logic fields",
+                      with_session(with_session(pair, 0, mode=3, mem_mode=1, mem_set=1,
+                                                mem_backgrounds=1, patterns=0, domains=0, fill=7),
+                                   1, patterns=0), 6))
+        cases.append(("repair load ignores algorithm and backgrounds",
+                      with_session(with_session(pair, 0, mode=3, mem_mode=2, mem_set=1,
+                                                mem_algorithm=9), 1, patterns=0), 6))
+        cases.append(("re-run of a memory session",
+                      with_session(with_session(pair, 0, mode=3, mem_set=1, mem_backgrounds=1),
+                                   1, mode=2, diag_session=0), 14))
         cases.append(("re-run of a top-up session",
                       with_session(with_session(pair, 0, mode=1), 1, mode=2, diag_session=0), 14))
         cases.append(("re-run interval past the target",
@@ -663,6 +691,135 @@ async def reset_in_session(dut):
     await run_once(bench, cfg)
 
 
+class MemoryStandIn:
+    """Stand-in for the memory BIST controller, which ends a session after a fixed time or
+    a few cycles after it sees the abort."""
+
+    def __init__(self, length=40, abort_cycles=5, fail=0, repaired=0):
+        self.length = length
+        self.abort_cycles = abort_cycles
+        self.fail = fail
+        self.repaired = repaired
+        self.starts = []
+        self.dones = []
+        self.end = None
+
+    def __call__(self, bench, cycle, sample):
+        if sample["mb_start"]:
+            self.starts.append(cycle)
+            self.end = cycle + self.length
+        if self.end is not None:
+            if sample["mb_abort"]:
+                self.end = min(self.end, cycle + self.abort_cycles)
+            if cycle + 1 == self.end:
+                bench.pulse(self.end, "mb_done")
+                if self.fail:
+                    bench.pulse(self.end, "mb_res_fail")
+                if self.repaired:
+                    bench.pulse(self.end, "mb_res_repaired")
+                self.dones.append(self.end)
+                self.end = None
+        return False
+
+
+def memory_session(**fields):
+    values = dict(mode=3, mem_mode=1, mem_algorithm=1, mem_backgrounds=0x3, mem_set=0x1)
+    values.update(fields)
+    return values
+
+
+def check_memory_run(bench, start, memory, index, *, aborted=False):
+    """One memory session at `index`: start, test points, results and the end of the run."""
+    trace = bench.trace
+    end = first_where(trace, lambda s: s["evt_done"] or s["evt_cfg_error"], start + 1)
+    assert end is not None, "run never ended"
+    starts = cycles_where(trace, "mb_start", start, end)
+    assert starts == memory.starts[-1:], f"memory starts {starts}, stand-in saw {memory.starts}"
+    launch = starts[0]
+    sample = trace[launch]
+    assert sample["session"] == index, f"memory start in session {sample['session']}"
+    assert sample["scan_on"] and sample["test_mode"] and not sample["gates_open"]
+    assert not trace[launch + 1]["mb_start"], "mb_start is not a pulse"
+    assert all(trace[c]["session"] != index for c in cycles_where(trace, "sess_start", start, end)), \
+        "the shift controller was started for a memory session"
+
+    # Test points clear at the memory session's launch or at entry
+    if index == 0:
+        entry = first_where(trace, lambda s: s["test_mode"], start)
+        assert trace[entry - 1]["tp_clear"] and not trace[entry - 1]["tp_load"], \
+            "memory session 0 did not clear the test points at entry"
+    else:
+        assert sample["tp_clear"] and not sample["tp_load"], \
+            "memory session did not clear the test points at its launch"
+
+    # Abort level follows the pending abort
+    done = memory.dones[-1]
+    assert trace[done]["state"] in (4, 5), f"state {trace[done]['state']} at mb_done"
+    if not aborted:
+        assert not cycles_where(trace, "mb_abort", start, end), "mb_abort without an abort"
+
+    # Result pulses in the cycle after mb_done
+    result = done + 1
+    assert trace[result]["session"] == index
+    ran = [c for c in cycles_where(trace, "res_ran", start, end + 1) if trace[c]["session"] == index]
+    gone = [c for c in cycles_where(trace, "res_aborted", start, end + 1)
+            if trace[c]["session"] == index]
+    assert ran == ([] if aborted else [result]), f"res_ran {ran} for the memory session"
+    assert gone == ([result] if aborted else []), f"res_aborted {gone} for the memory session"
+    assert cycles_where(trace, "res_mem_fail", start, end + 1) == ([result] if memory.fail else [])
+    assert cycles_where(trace, "res_mem_repaired", start, end + 1) == \
+        ([result] if memory.repaired else [])
+    return end
+
+
+@cocotb.test()
+async def memory_sessions(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+
+    # A memory session between two logic sessions, or alone in a one-session build
+    index = 1 if params.num_sessions >= 3 else 0
+    count = 3 if params.num_sessions >= 3 else 1
+    cfg = with_session(base_config(params, sessions=count), index, **memory_session())
+    assert expected_check(cfg, params) == (0, 0)
+    memory = MemoryStandIn(fail=1, repaired=1)
+    bench.watch(memory)
+    progress(f"memory session {index} of {count}, test with repair, fail and repaired")
+    bench.cfg = cfg
+    await bench.run(cycles=2)
+    start = await bench.start_run()
+    await bench.run_to_idle(start)
+    end = check_memory_run(bench, start, memory, index)
+    check_end_events(bench.trace, end, 0)
+    assert len(cycles_where(bench.trace, "res_ran", start, end + 1)) == count
+    assert len(cycles_where(bench.trace, "sess_start", start, end)) == count - 1
+
+    # A memory session 0 aborted by the key, which ends the run there
+    cfg = with_session(base_config(params, sessions=count), 0, **memory_session(mem_mode=0))
+    memory.fail = memory.repaired = 0
+
+    def abort_in_memory(bench_, cycle, sample):
+        if sample["mb_start"]:
+            abort_at(bench_, cycle + 10)
+            return True
+        return False
+
+    bench.watch(abort_in_memory)
+    progress("memory session 0 aborted by the key")
+    bench.cfg = cfg
+    await bench.run(cycles=2)
+    start = await bench.start_run()
+    await bench.run_to_idle(start)
+    end = check_memory_run(bench, start, memory, 0, aborted=True)
+    trace = bench.trace
+    request = memory.starts[-1] + 10
+    assert not trace[request]["mb_abort"] and trace[request + 1]["mb_abort"], \
+        "mb_abort does not follow the pending abort"
+    assert all(trace[c]["mb_abort"] for c in range(request + 1, memory.dones[-1] + 1))
+    assert not cycles_where(trace, "sess_start", start, end), "a session ran after the abort"
+    check_end_events(trace, end, ABORT_KEY)
+
+
 @cocotb.test()
 async def random_runs(dut):
     bench = await new_bench(dut, RunConfig())
@@ -717,7 +874,7 @@ SOURCES = [
 
 SHORT_TESTS = ["config_errors_directed", "multi_session_order", "abort_phases", "timeout",
                "abort_sources_together", "tap_reset", "reset_in_session", "random_runs",
-               "rerun_sessions"]
+               "rerun_sessions", "memory_sessions"]
 
 BUILDS = {
     "small": ({"MAX_CHAIN_LEN": 8}, None),
@@ -725,7 +882,8 @@ BUILDS = {
               "NUM_SESSIONS": 8, "NUM_SEEDS": 64, "GOLDEN_DEPTH": 1024}, SHORT_TESTS),
     "narrow": ({"MAX_CHAIN_LEN": 2, "NUM_CHANNELS": 1, "NUM_DOMAINS": 1, "PRPG_WIDTH": 16,
                 "NUM_SESSIONS": 1, "NUM_SEEDS": 1, "GOLDEN_DEPTH": 1},
-               ["config_errors_directed", "config_errors_random", "abort_phases", "timeout"]),
+               ["config_errors_directed", "config_errors_random", "abort_phases", "timeout",
+                "memory_sessions"]),
 }
 
 
