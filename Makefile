@@ -41,7 +41,26 @@ ci:
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-collar
+
+# Collar at the ends of its parameter ranges
+COLLAR_SMALLEST := -GBUS_ADDR_WIDTH=4 -GADDR_WIDTH=4 -GDATA_WIDTH=4 -GCOL_MUX=1 \
+	-GREAD_LATENCY=1 -GSPARE_ROWS=0 -GSPARE_COLS=0
+COLLAR_LARGEST := -GBUS_ADDR_WIDTH=16 -GADDR_WIDTH=16 -GDATA_WIDTH=128 -GCOL_MUX=8 \
+	-GREAD_LATENCY=2 -GSPARE_ROWS=4 -GSPARE_COLS=2
+
+.PHONY: lint-collar
+
+lint-collar:
+	@echo "lint: collar at its smallest and largest configuration, verilator and slang"
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module bdf_mbist_collar $(LINT_CONFIG) \
+		$(COLLAR_SMALLEST) -f rtl/bdf_mbist_collar.f
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module bdf_mbist_collar $(LINT_CONFIG) \
+		$(COLLAR_LARGEST) -f rtl/bdf_mbist_collar.f
+	$(SLANG) -Wextra -Werror --top bdf_mbist_collar \
+		--map-keyword-version 1364-2005+$(CURDIR)/rtl/.../*.v $(COLLAR_SMALLEST) -f rtl/bdf_mbist_collar.f
+	$(SLANG) -Wextra -Werror --top bdf_mbist_collar \
+		--map-keyword-version 1364-2005+$(CURDIR)/rtl/.../*.v $(COLLAR_LARGEST) -f rtl/bdf_mbist_collar.f
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build, verilator"
@@ -182,3 +201,20 @@ ENCODING_OPTIONS ?=
 encoding:
 	@echo "encoding: 1000 random cubes of 400 care bits, reference configuration unless ENCODING_OPTIONS say otherwise ($(ENCODING_OPTIONS)), build folder $(BDF_BUILD_DIR)"
 	$(PYTHON) -m dv.model.encoding --cubes 1000 --care-bits 400 $(ENCODING_OPTIONS)
+
+# Collar synthesis and timing at its largest configuration, outside ci
+COLLAR_DIR = $(abspath $(BUILD_DIR))/syn/collar
+COLLAR_FLOW = $(MAKE) --no-print-directory -C $(COLLAR_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/bdf_mbist_collar.mk WORK_HOME=$(COLLAR_DIR)
+
+.PHONY: synth-collar
+
+synth-collar:
+	@echo "synth-collar: largest collar, flow synthesis in $(COLLAR_DIR)"
+	@mkdir -p $(COLLAR_DIR)
+	$(COLLAR_FLOW) synth
+	@echo "synth-collar: timing at the slow and fast corners"
+	@rm -f $(COLLAR_DIR)/timing/summary.txt
+	TIMING_DIR=$(COLLAR_DIR)/timing $(COLLAR_FLOW) run \
+		RUN_SCRIPT=$(CURDIR)/syn/collar_timing.tcl RUN_LOG_NAME_STEM=collar_timing
+	cat $(COLLAR_DIR)/timing/summary.txt

@@ -121,3 +121,63 @@ whose test does not exist yet says so.
        one equation.
      - ``dv/model/test_solver.py`` solves the case. ``TopUpTest`` masks an X cell in a
        top-up session.
+
+Memory BIST with repair
+=======================
+
+The memory BIST plan was reviewed in the same way before its design work, in one pass
+over ordinary operation, limits and mode changes, and budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A repair load (row 0x35 from fuses) followed by a test with repair: the analysis
+       does not know the spare is in use, gives it to a new fail at row 0x80, and the
+       end-of-pass copy drops the fused repair, so the memory fails in mission mode.
+     - high
+     - At the start of a test pass with repair the shadow is loaded from the applied
+       register, and those spares count as used and their rows and columns as covered.
+     - ``RepairLoadTest`` (repair load, then a test with repair and a new fault),
+       ``RepairKeptTest`` (two repair sessions in one run, a second run without a cold
+       reset, the repair kept through the functional reset and cleared by ``rst_n``).
+   * - A session selects only memory 3 of a chain 0 to 3 with memories 0 and 1 in a
+       stopped domain: their collars never shift, so a repair load fills memory 3 with a
+       constant and the windows of 0 and 1 are overwritten.
+     - high
+     - Every domain that holds a collar runs while the chain shifts and for a whole
+       repair load. Unselected collars pass the chain along, and the block writes only
+       the windows of the session's set.
+     - ``StoppedDomainTest``, one memory selected with unselected collars in stopped
+       domains before and after it, for a test and a repair load, every window and every
+       domain's pulses checked.
+   * - Sixteen bits, one spare row, two spare columns, bit lines 3 and 9 and row 200
+       stuck: "two failing bits take a row" spends the row at row 0 and calls the memory
+       unrepairable.
+     - medium
+     - Must-repair rule with pending fails, written exactly in the specification. The
+       rule is compared with an optimal allocation at three spare mixes and its
+       shortfalls are listed.
+     - ``ReviewMapTest`` at the top level, ``dv/model/test_mbist_allocation.py`` (exhaustive
+       comparison), ``dv/units/mbist_collar`` (the RTL against the model's rule).
+   * - The command bus, with a new operation every cycle, was budgeted like the scan
+       ports under a two-cycle exception, so a collar could capture a mix of two
+       operations.
+     - medium
+     - The bus and chain ports are single-cycle paths with minimum and maximum delays in
+       the block constraints and matching ones in the collar's, and the specification
+       states the largest memory clock delay against ``clk``.
+     - ``make synth`` of both builds and ``make synth-collar``, setup and hold reported,
+       and the routed port timing of ``make pnr``.
+   * - With ``MBIST_ADDR_WIDTH`` 14, one selected 1K-word memory under March SS with four
+       backgrounds sweeps 16,384 addresses per element, 1.44 M cycles per pass instead
+       of 90 K.
+     - medium
+     - Each element sweeps to the deepest memory of the session's set, from the
+       ``MEM_ADDR_WIDTH`` table.
+     - ``PassLengthTest``, the pass length of the smallest memory alone and of a mixed
+       set, compared with the model at each ``MBIST_PIPE`` of the builds.

@@ -1839,11 +1839,13 @@ fail in row ``r`` with compare result ``f``:
    ``rows_left``. If there are such bits and no more of them than ``cols_left``, each
    takes a spare column, lowest bit first, and leaves ``w`` and every pending entry.
    Step 4 leaves ``w`` no more bits than ``cols_left``, so there are always enough.
+   Entries left without bits are freed at once, the entry of row ``r`` included.
 6. Pending: if ``w`` still has bits, it becomes the pending entry of row ``r``, in the
    entry it already had or in a new one. Without a free entry this is an overflow.
 
-Every pending entry left without bits is freed. After an overflow the analysis makes no
-further change in that pass. At PASS_END of a test pass with repair, the pending entries
+After an overflow the analysis makes no further change in that pass, the end-of-pass
+resolution included, and the columns already taken for the same fail are kept. UPDATE
+clears the pending table and the overflow. At PASS_END of a test pass with repair, the pending entries
 are resolved one at a time in slot order: an entry whose row is now covered or whose bits
 are all covered by columns is dropped, otherwise its row takes a spare row if one is
 left, otherwise its uncovered bits take spare columns, lowest first, if enough are left,
@@ -1949,12 +1951,29 @@ Timing
 ------
 
 The bus and chain ports are single-cycle paths between ``clk`` and the collars' gated
-domain clocks. Every collar register that takes the bus, ``chain_si`` or ``sel`` samples
-one ``clk`` period after the block drives it, and ``mbist_chain_so`` is sampled by the
-block at the same edge at which the collars shift. The block's constraints give these
-ports an output delay of 6.0 ns maximum and 0.5 ns minimum and an input delay of 6.0 ns
-maximum and 0.5 ns minimum on ``mbist_chain_so``, leaving the collars and the wiring the
-rest of the 15.6 ns period. The collar's own constraints mirror them. The clock of a
-memory domain may be delayed against ``clk`` at the block by at most 2.0 ns either way,
-and the integrator must meet that bound so that both sides fit one period. Use
-``MBIST_PIPE`` stages to cross a large die.
+domain clocks. Every collar register that takes the bus, ``chain_si``, ``sel`` or
+``test_en`` samples one ``clk`` period after the block drives it, and the block samples
+``mbist_chain_so`` at the edge at which the collars shift. The 15.6 ns period is shared
+out as below, and the block's and the collar's constraints give the matching delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Block
+     - Wiring and clock skew
+     - Collar
+   * - bus, ``sel``, ``test_en``, ``chain_si``
+     - clock to port at most 6.0 ns (output delay 9.6 ns maximum, 0 ns minimum)
+     - at most 3.6 ns
+     - port to register at most 6.0 ns (input delay 9.6 ns maximum, -1.5 ns minimum)
+   * - ``chain_so``
+     - port to register at most 2.2 ns (input delay 13.4 ns maximum, 0.5 ns minimum)
+     - at most 3.6 ns
+     - falling clock edge to port at most 2.0 ns through the lockup latch (output delay 5.8 ns maximum, 0 ns minimum)
+
+The clock of a memory domain may be delayed against ``clk`` at the block by at most
+2.0 ns either way, and the integrator must meet that bound inside the 3.6 ns of each
+path. The collar's minimum input delay of -1.5 ns is the block's earliest change (0.5 ns
+with the wire) less a collar clock 2.0 ns late, so the collar is checked for hold against
+the late clock. Use ``MBIST_PIPE`` stages to cross a large die.

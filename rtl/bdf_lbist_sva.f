@@ -16,4 +16,8 @@ rtl/sva/bdf_exit_checker.sv
 rtl/sva/bdf_bridge_checker.sv
 rtl/sva/bdf_seq_cover.sv
 rtl/sva/bdf_top_cover.sv
+rtl/sva/bdf_mbist_collar_checker.sv
+rtl/sva/bdf_mbist_collar_bind.sv
+rtl/sva/bdf_mbist_bus_checker.sv
+rtl/sva/bdf_mbist_ctrl_bind.sv
 rtl/sva/bdf_bind.sv

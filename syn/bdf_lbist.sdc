@@ -75,9 +75,9 @@ set_multicycle_path -hold 1 -to $cut_outputs
 # block drives it, so these ports are single-cycle paths and stay outside the hold
 # exception of the scan ports. The collars and the wiring get the rest of the period, and
 # the integrator keeps every memory domain clock within 2.0 ns of clk at the block.
-set mbist_out_max 6.0
-set mbist_out_min 0.5
-set mbist_in_max 6.0
+set mbist_out_max 9.6
+set mbist_out_min 0.0
+set mbist_in_max 13.4
 set mbist_in_min 0.5
 set mbist_outputs [get_ports {mbist_cmd_op[*] mbist_cmd_addr[*] mbist_cmd_data
   mbist_cmd_background[*] mbist_cmd_element[*] mbist_cmd_pass mbist_cmd_repair

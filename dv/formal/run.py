@@ -44,6 +44,8 @@ PROOFS = [
     Proof("bridge_once", "bridge.sby", "once", 120),
     Proof("bridge_access", "bridge.sby", "access", 120),
     Proof("bridge_settle", "bridge.sby", "settle", 60),
+    Proof("mbist_bus", "mbist_bus.sby", "", 60),
+    Proof("bira", "bira.sby", "", 120),
 ]
 
 
