@@ -1883,8 +1883,8 @@ Memory registers
 Memory ``m`` has a result window of 8 words at 0x6000 + 0x20 * ``m``. Windows past
 ``NUM_MEMS`` are unmapped. Words 0 to 4 are read-only. Words 5 to 7 are RW while idle and
 are the source of a repair load. Every word resets to zero. When START passes the
-configuration check, words 0 and 1 of every window are cleared, and the repair words
-keep their values.
+configuration check, words 0 and 1 of every window are cleared, and words 2 to 7 keep
+their values.
 
 .. list-table::
    :header-rows: 1
@@ -1940,7 +1940,13 @@ still reach the collars, so the bus carries NOP from the cycle after edge ``a`` 
 ``mbist_mem_sel`` clears at the next edge and every ``cut_se`` rises one edge later. The exit handshake follows. The memory contents are then undefined, every applied
 repair register holds the last value that a PASS_END or UPDATE on the bus gave it, and
 window words written before the abort keep their new values. The session gets
-``RES_STATUS`` bit 2 and ``STICKY`` says why, as for a logic session.
+``RES_STATUS`` bit 2 and ``STICKY`` says why, as for a logic session. An abort that becomes
+pending after the session's last SHIFT is on the bus but before the session ends still
+gives bit 2, with every window written.
+
+A timeout becomes pending at edge ``S`` + 1024 * ``TIMEOUT``, where ``S`` is the edge that
+accepted START. A TAP reset of a run started through the TAP is pending at most 4 edges
+after ``trst_n`` falls or after the rising edge of ``tck`` that enters Test-Logic-Reset.
 
 ``rst_n`` ends a memory session at once. ``cut_test_mode`` falls, so every collar
 reconnects its memory to the functional port, and every collar register including the

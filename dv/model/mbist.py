@@ -548,8 +548,9 @@ class MbistModel:
                 stopped = True
                 break
 
-        result.ran = not stopped
-        result.aborted = stopped
+        # An abort pending before the session ends marks it aborted, even after its last SHIFT
+        result.aborted = stopped or stop_cycle is not None
+        result.ran = not result.aborted
         result.fail = any(status in (UNREPAIRABLE, FAILED_REPAIR, FAILED) for status in statuses)
         result.repaired = REPAIRED in statuses
         return result
