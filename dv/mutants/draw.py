@@ -31,6 +31,10 @@ TABLE_HEADER = [
 UNIT_TESTS = [
     (r"bdf_seq.*", "dv/units/seq"),
     (r"bdf_shift_ctrl|bdf_occ", "dv/units/occ"),
+    (r"bdf_mbist_collar|bdf_mbist_bira|bdf_mbist_bit_count|bdf_mbist_bit_index",
+     "dv/units/mbist_collar"),
+    (r"bdf_mbist_ctrl", "dv/units/mbist_ctrl"),
+    (r"bdf_regfile_mem", "dv/top/test_mbist.py dv/top/test_mbist_resets.py"),
     (r".*", "dv/top"),
 ]
 
@@ -38,6 +42,10 @@ LINT_COMMAND = [
     "verilator", "--lint-only", "-Wall", "+1364-2005ext+v", "--top-module", "bdf_lbist_top",
     "rtl/lint/bdf_lint.vlt", "-f", "rtl/bdf_lbist_small.f",
 ]
+
+# The collar is not part of the block, so its files get the collar lint of the Makefile
+COLLAR_LIST = "rtl/bdf_mbist_collar.f"
+COLLAR_LINT_COMMAND = ["make", "--no-print-directory", "-s", "lint-collar"]
 
 KEYWORDS = {
     "always", "assign", "begin", "case", "casez", "default", "else", "end", "endcase",
@@ -238,7 +246,8 @@ def plain_kind(first):
         match = re.match(r"wire\s*(?:\[[^\]]*\]\s*)?(\w+)\s*=", first)
         return ("logic", match.group(1), None) if match else ("skip", "", None)
     if word == "assign":
-        match = re.match(r"assign\s+(\{[^}]*\}|[\w.]+)", first)
+        # A concatenated target may go on over the next line
+        match = re.match(r"assign\s+(\{[^}]*\}?|[\w.]+)", first)
         return "logic", match.group(1), None
     if word in ("if", "else"):
         if re.search(r"if\s*\(\s*!\s*rst_n\s*\)", first) or re.search(r"begin\s*:", first):
@@ -319,9 +328,23 @@ def candidates(path):
     return found
 
 
-def unit_files():
-    return sorted(path for path in (REPO_ROOT / "rtl").glob("bdf_*.v")
-                  if path.name != "bdf_lbist_top.v")
+def unit_files(names=None):
+    """Every unit but the top, or only the files named."""
+    files = sorted(path for path in (REPO_ROOT / "rtl").glob("bdf_*.v")
+                   if path.name != "bdf_lbist_top.v")
+    if not names:
+        return files
+    wanted = {Path(name).stem for name in names}
+    unknown = wanted - {path.stem for path in files}
+    if unknown:
+        sys.exit(f"draw: no unit file for {', '.join(sorted(unknown))}")
+    return [path for path in files if path.stem in wanted]
+
+
+def collar_files():
+    path = REPO_ROOT / COLLAR_LIST
+    lines = path.read_text().splitlines() if path.exists() else []
+    return {line.strip() for line in lines if line.strip().startswith("rtl/")}
 
 
 def test_of(unit):
@@ -347,14 +370,15 @@ def shuffle(items, source):
 
 
 def builds(copy_root, relative, lines, index, new_line):
-    """Lint the small build with one line of one file replaced."""
+    """Lint the small build, or the collar for its files, with one line of one file replaced."""
     target = copy_root / relative
     original = target.read_text()
     changed = list(lines)
     changed[index] = new_line
     target.write_text("\n".join(changed) + "\n")
+    command = COLLAR_LINT_COMMAND if relative in collar_files() else LINT_COMMAND
     try:
-        result = subprocess.run(LINT_COMMAND, cwd=copy_root, capture_output=True, text=True)
+        result = subprocess.run(command, cwd=copy_root, capture_output=True, text=True)
     finally:
         target.write_text(original)
     return result.returncode == 0, result.stderr.strip().splitlines()[:1]
@@ -381,6 +405,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, default=0, help="append this many rows")
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these unit files, every unit by default")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -394,12 +420,13 @@ def main():
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
     shutil.copytree(REPO_ROOT / "rtl", build / "rtl")
+    shutil.copy2(REPO_ROOT / "Makefile", build / "Makefile")
     source = random_source(build)
 
     # Collect the candidate lines of every unit
     pool = {}
     texts = {}
-    for path in unit_files():
+    for path in unit_files(args.files):
         relative = str(path.relative_to(REPO_ROOT))
         texts[relative] = path.read_text().splitlines()
         for item in candidates(path):

@@ -119,7 +119,7 @@ def run_row(row, root, timeout, test=None):
 
     # Run the row's test on the copy
     report = folder / "junit.xml"
-    command = [sys.executable, "-m", "pytest", test, "-q", "-p", "no:cacheprovider",
+    command = [sys.executable, "-m", "pytest", *test.split(), "-q", "-p", "no:cacheprovider",
                f"--junitxml={report}"]
     # Build the copies without coverage counters, which only the verdict would pay for
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"), BDF_COVERAGE="0",
