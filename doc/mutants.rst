@@ -7,8 +7,10 @@ one-line fault in one RTL unit, given as the old and the new text of one line, t
 with the test that must catch it. A row is only ever applied to a copy of the sources in
 the build folder. The product has no switch, define or parameter that enables a mutant.
 
-The table holds 30 rows, 15 in control logic and 15 in data logic. A row leaves the table
-only if it no longer builds or its line is gone, and later draws only append rows.
+The table holds 40 rows, 20 in control logic and 20 in data logic. The first draw gave
+30 rows over the logic BIST units. A second draw appended 10 rows over the memory BIST
+units (see `Drawing the table`_). A row leaves the table only if it no longer builds or
+its line is gone, and later draws only append rows.
 
 Running the mutants
 ===================
@@ -25,8 +27,8 @@ applies the row there and runs the row's test with pytest. Rows run in parallel,
 a time by default (``MUTANT_JOBS``). You can pick rows with ``--ids``, the number of
 parallel rows with ``-j`` and the wall-clock limit per row with ``--timeout`` (900 s by
 default). With ``--test`` the picked rows run against another pytest node, which is how
-you look for the narrowest test that kills a row. Each row leaves ``pytest.log`` in its
-folder.
+you look for the narrowest test that kills a row. The test of a row can name several
+pytest nodes separated by spaces. Each row leaves ``pytest.log`` in its folder.
 
 The row's line is found by its old text. The ``occurrence`` column gives the line as the
 k-th of n lines with that text in the drawn file, so while the file still holds n such
@@ -35,7 +37,8 @@ nearest line with the text to the drawn line number is taken. A row whose text i
 or whose nearest lines are two at the same distance, is reported as ``line gone``. Both
 scripts use the same rule. The nearest line alone is not enough where several lines hold
 the same text (M02, M06, M09, M17, M23, M26 and M30), because an edit that moves them
-by more than half their spacing makes the nearest one the wrong one.
+by more than half their spacing makes the nearest one the wrong one. M33 is such a row
+as well.
 
 .. list-table::
    :header-rows: 1
@@ -95,11 +98,11 @@ Drawing the table
 =================
 
 ``dv/mutants/draw.py`` draws the rows once. It reads every unit ``rtl/bdf_*.v`` except
-the top and skips ``rtl/tech`` and ``rtl/include``. A candidate line holds logic: a
-continuous or procedural assignment, a condition or a case item. Declarations, parameters,
-comments, module headers, instance connections, loop headers, generate conditions, the
-reset test ``if (!rst_n)`` and the sinks named ``unused*`` are skipped, as is every line
-that no operator below applies to.
+the top and skips ``rtl/tech`` and ``rtl/include``. With ``--files`` it reads only the
+unit files named. A candidate line holds logic: a continuous or procedural assignment, a
+condition or a case item. Declarations, parameters, comments, module headers, instance
+connections, loop headers, generate conditions, the reset test ``if (!rst_n)`` and the
+sinks named ``unused*`` are skipped, as is every line that no operator below applies to.
 
 A line is control logic if it belongs to a condition, contains a comparison or a logical
 operator (``==``, ``!=``, ``<``, ``<=``, ``>``, ``>=``, ``&&``, ``||``, ``!``), contains an
@@ -180,15 +183,50 @@ source, picks the match that comes first.
 
 Every drawn row is built before it is kept. The mutant is applied to a copy of ``rtl/``
 and the small build is linted with Verilator ``-Wall`` and the project's lint
-configuration. A row that fails is dropped and the next line of the shuffle is taken.
-None of the 30 rows of the first draw failed.
+configuration. The files of the memory collar (those in ``rtl/bdf_mbist_collar.f``) are
+not part of the block, so a row in one of them is linted with ``make lint-collar`` in the
+copy instead, which runs Verilator and slang at both ends of the collar's parameter
+ranges. A row that fails is dropped and the next line of the shuffle is taken. None of
+the 40 rows failed.
 
 You append rows with ``python3 dv/mutants/draw.py --add N``. The new rows go to the class
 with fewer rows first and never reuse a line or the text of a line already in the table.
-A new row starts as ``pending`` with its unit's test folder and its ``occurrence``
-counted in the file it was drawn from, and changes to ``ci`` or ``survived`` after its
-first run. The ``occurrence`` of the 30 rows of the first draw was counted in the files
-of the commit that added the table, where every drawn line still held its old text.
+A new row starts as ``pending`` with its unit's tests and its ``occurrence`` counted in
+the file it was drawn from, and changes to ``ci`` or ``survived`` after its first run.
+The ``occurrence`` of the 30 rows of the first draw was counted in the files of the
+commit that added the table, where every drawn line still held its old text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Units
+     - Tests of a new row
+   * - ``bdf_seq*``
+     - ``dv/units/seq``
+   * - ``bdf_shift_ctrl``, ``bdf_occ``
+     - ``dv/units/occ``
+   * - ``bdf_mbist_collar``, ``bdf_mbist_bira``, ``bdf_mbist_bit_count``,
+       ``bdf_mbist_bit_index``
+     - ``dv/units/mbist_collar``
+   * - ``bdf_mbist_ctrl``
+     - ``dv/units/mbist_ctrl``
+   * - ``bdf_regfile_mem``
+     - ``dv/top/test_mbist.py`` and ``dv/top/test_mbist_resets.py``
+   * - every other unit
+     - ``dv/top``
+
+The rows M31 to M40 were drawn over the memory BIST units with::
+
+   python3 dv/mutants/draw.py --add 10 --files rtl/bdf_mbist_ctrl.v \
+       rtl/bdf_mbist_collar.v rtl/bdf_mbist_bira.v rtl/bdf_mbist_bit_count.v \
+       rtl/bdf_mbist_bit_index.v rtl/bdf_regfile_mem.v
+
+The six files held 357 candidate lines, 327 in control and 30 in data logic, and the
+draw took five rows of each class. The shuffles of this draw run over the candidates of
+the named files only, so its rows do not depend on the other units. Without
+``--files`` the script still draws the 30 rows of the first draw, with the same files,
+lines, occurrences and faults, from the sources of the commit that added the table.
 
 Equivalence proofs
 ==================
@@ -296,16 +334,25 @@ and heavily loaded eight-core machine. Each took between 16 s (M30) and 82 s (M0
 Results
 =======
 
-Every row has a result. 24 rows are killed by their tests, five are proved equivalent in
+Every row has a result. 34 rows are killed by their tests, five are proved equivalent in
 ``make mutants`` (M01, M09, M11, M21 and M30), and M17 is equivalent by argument only and
 waived. M14 survived every test until the diagnosis checker was added, and is now killed
-by it.
+by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
+a new test or a proof.
 
 ``make mutants`` ran on the committed RTL and tests with ``MUTANT_JOBS=2`` and
 ``MUTANT_PROOF_JOBS=2``, on a shared eight-core machine that other jobs kept heavily
 loaded, in 16 min 54 s. It killed the 23 ``ci`` rows in 877 s, and the seven proofs
 came out as expected in 137 s. CI runs the rows four at a time by default, which was
 not timed here.
+
+The rows M31 to M40 joined the ``ci`` rows after that run. They were run against the
+tests in the table with ``run.py --ids M31 ... M40 -j 3``, which is what ``make mutants``
+does for them, on the same kind of shared machine (load average about 24). All ten were
+killed in 302 s. Each unit-bench row took between 40 s and 66 s, and M37 took 216 s,
+so M37 sets the time that these rows add to ``make mutants``. Each row was also run
+against every configuration of its unit bench, and M37 against its top-level group, and
+each of the recorded tests passes on the original RTL.
 
 Before their status changed, the survivors were run with ``run.py`` against the whole of
 ``dv/top`` (every group of ``test_top.py`` and the TAP tests) and against the group that
@@ -473,6 +520,56 @@ tests' fixed seed.
      - data
      - ``dv/top``
      - equivalent, proved by eqy
+   * - M31
+     - ``bdf_mbist_ctrl``
+     - control
+     - ``dv/units/mbist_ctrl/test_bdf_mbist_ctrl.py::test_bdf_mbist_ctrl[tiny_pipe1]``
+     - killed, collar segments against the windows sent (``every_session_kind``)
+   * - M32
+     - ``bdf_mbist_bira``
+     - control
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s1c1]``
+     - killed, window against the allocation model (``collar_random_repair``)
+   * - M33
+     - ``bdf_mbist_ctrl``
+     - control
+     - ``dv/units/mbist_ctrl/test_bdf_mbist_ctrl.py::test_bdf_mbist_ctrl[tiny_pipe1]``
+     - killed, assertion ``mb_nop_fields_zero`` (``every_session_kind``)
+   * - M34
+     - ``bdf_mbist_collar``
+     - control
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s1c1]``
+     - killed, window against the allocation model (``collar_random_repair``)
+   * - M35
+     - ``bdf_mbist_ctrl``
+     - control
+     - ``dv/units/mbist_ctrl/test_bdf_mbist_ctrl.py::test_bdf_mbist_ctrl[tiny_pipe1]``
+     - killed, window writes of a repair load (``every_session_kind``)
+   * - M36
+     - ``bdf_mbist_bira``
+     - data
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s1c2]``
+     - killed, window against the allocation model (``collar_random_repair``)
+   * - M37
+     - ``bdf_regfile_mem``
+     - data
+     - ``dv/top/test_mbist.py::test_mbist[small_repair_load]``
+     - killed, scoreboard (``RepairLoadTest``)
+   * - M38
+     - ``bdf_mbist_collar``
+     - data
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s0c0]``
+     - killed, window against the allocation model (``collar_random_repair``)
+   * - M39
+     - ``bdf_mbist_collar``
+     - data
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s0c0]``
+     - killed, window against the allocation model (``collar_random_repair``)
+   * - M40
+     - ``bdf_mbist_bira``
+     - data
+     - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s1c1]``
+     - killed, window against the allocation model (``collar_random_repair``)
 
 Survivors
 ---------
@@ -539,10 +636,11 @@ The ``make mutants`` figures above were measured before M14 joined the ``ci`` ro
 What was not run
 ----------------
 
-The rows ran only against the tests named above, each with one seed. No row was run
-against the large build, and the proofs cover the small build only. For M21 this means
-that the low half was proved at a 32-bit MISR, where the entry has no high half. The
-argument for wider MISRs is the same, because ``placed_mask`` is zero in the low half
-whenever the high word is written. The proofs of M11, M14, M17 and M21 cut the sessions,
-tables and results parts of ``bdf_regfile`` at their ports, so the register values they
-hold are free inputs in those proofs.
+The rows ran only against the tests named above, each with one seed. M37 ran only against
+its ``small_repair_load`` group, not against the rest of ``dv/top/test_mbist.py`` and
+``dv/top/test_mbist_resets.py``. No row was run against the large build, and the proofs
+cover the small build only. For M21 this means that the low half was proved at a 32-bit
+MISR, where the entry has no high half. The argument for wider MISRs is the same, because
+``placed_mask`` is zero in the low half whenever the high word is written. The proofs of
+M11, M14, M17 and M21 cut the sessions, tables and results parts of ``bdf_regfile`` at
+their ports, so the register values they hold are free inputs in those proofs.
