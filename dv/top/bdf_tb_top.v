@@ -1,18 +1,30 @@
 // LBIST top-level testbench
 
 module bdf_tb_top #(
-    parameter integer        NUM_CHAINS    = 32,
-    parameter integer        MAX_CHAIN_LEN = 256,
-    parameter integer        NUM_CHANNELS  = 2,
-    parameter integer        NUM_DOMAINS   = 2,
-    parameter integer        PRPG_WIDTH    = 32,
-    parameter integer        MISR_WIDTH    = 32,
-    parameter integer        NUM_SESSIONS  = 4,
-    parameter integer        NUM_SEEDS     = 8,
-    parameter integer        GOLDEN_DEPTH  = 32,
-    parameter integer        NUM_TP_CTRL   = 16,
-    parameter integer        NUM_TP_OBS    = 16,
-    parameter integer        CPU_IN_CUT    = 0,
+    parameter integer NUM_CHAINS    = 32,
+    parameter integer MAX_CHAIN_LEN = 256,
+    parameter integer NUM_CHANNELS  = 2,
+    parameter integer NUM_DOMAINS   = 2,
+    parameter integer PRPG_WIDTH    = 32,
+    parameter integer MISR_WIDTH    = 32,
+    parameter integer NUM_SESSIONS  = 4,
+    parameter integer NUM_SEEDS     = 8,
+    parameter integer GOLDEN_DEPTH  = 32,
+    parameter integer NUM_TP_CTRL   = 16,
+    parameter integer NUM_TP_OBS    = 16,
+    parameter integer CPU_IN_CUT    = 0,
+
+    parameter integer         NUM_MEMS         = 4,
+    parameter integer         MBIST_ADDR_WIDTH = 12,
+    parameter         [ 79:0] MEM_ADDR_WIDTH   = {5'd6, 5'd8, 5'd10, 5'd12},
+    parameter         [ 47:0] MEM_DOMAIN       = {3'd1, 3'd0, 3'd1, 3'd0},
+    parameter integer         MBIST_PIPE       = 1,
+    parameter         [127:0] MEM_DATA_WIDTH   = {8'd16, 8'd8, 8'd16, 8'd32},
+    parameter         [ 63:0] MEM_COL_MUX      = {4'd1, 4'd2, 4'd4, 4'd8},
+    parameter         [ 31:0] MEM_READ_LATENCY = {2'd2, 2'd1, 2'd1, 2'd2},
+    parameter         [ 47:0] MEM_SPARE_ROWS   = {3'd1, 3'd1, 3'd2, 3'd1},
+    parameter         [ 31:0] MEM_SPARE_COLS   = {2'd1, 2'd2, 2'd1, 2'd1},
+
     parameter integer        CUT_UNEQUAL   = 0,
     parameter integer        CUT_X_CELL    = 0,
     parameter integer        CUT_SA_CELL   = -1,
@@ -59,7 +71,24 @@ module bdf_tb_top #(
     input  wire func_rst_n,
 
     output wire       irq,
-    output wire [7:0] x_src
+    output wire [7:0] x_src,
+
+    output wire [                 2:0] mbist_cmd_op,
+    output wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
+    output wire                        mbist_cmd_data,
+    output wire [                 1:0] mbist_cmd_background,
+    output wire [                 2:0] mbist_cmd_element,
+    output wire                        mbist_cmd_pass,
+    output wire                        mbist_cmd_repair,
+    output wire [        NUM_MEMS-1:0] mbist_mem_sel,
+    output wire                        mbist_chain_si,
+    output wire                        mbist_chain_so,
+
+    input  wire [    NUM_MEMS-1:0] func_ce,
+    input  wire [    NUM_MEMS-1:0] func_we,
+    input  wire [ NUM_MEMS*16-1:0] func_addr,
+    input  wire [NUM_MEMS*128-1:0] func_wdata,
+    output wire [NUM_MEMS*128-1:0] func_rdata
 );
 
   // X source modes
@@ -67,10 +96,10 @@ module bdf_tb_top #(
   localparam integer XMODE_HELD = 1;
   localparam integer XMODE_UNKNOWN = 2;
 
-  reg [31:0] tb_x_state_q;
-  reg        tb_clocks_on;
-  wire       tb_clk;
-  wire       tb_tck;
+  reg  [31:0] tb_x_state_q;
+  reg         tb_clocks_on;
+  wire        tb_clk;
+  wire        tb_tck;
 
   // Hold both clocks low until the testbench turns them on
   // Each module's copy of a port starts from its own random value in Verilator, so a clock
@@ -97,51 +126,164 @@ module bdf_tb_top #(
 
   // Block under test
   bdf_lbist_top #(
-      .NUM_CHAINS   (NUM_CHAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-      .NUM_CHANNELS (NUM_CHANNELS),
-      .NUM_DOMAINS  (NUM_DOMAINS),
-      .PRPG_WIDTH   (PRPG_WIDTH),
-      .MISR_WIDTH   (MISR_WIDTH),
-      .NUM_SESSIONS (NUM_SESSIONS),
-      .NUM_SEEDS    (NUM_SEEDS),
-      .GOLDEN_DEPTH (GOLDEN_DEPTH),
-      .NUM_TP_CTRL  (NUM_TP_CTRL),
-      .NUM_TP_OBS   (NUM_TP_OBS),
-      .CPU_IN_CUT   (CPU_IN_CUT)
+      .NUM_CHAINS      (NUM_CHAINS),
+      .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
+      .NUM_CHANNELS    (NUM_CHANNELS),
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .PRPG_WIDTH      (PRPG_WIDTH),
+      .MISR_WIDTH      (MISR_WIDTH),
+      .NUM_SESSIONS    (NUM_SESSIONS),
+      .NUM_SEEDS       (NUM_SEEDS),
+      .GOLDEN_DEPTH    (GOLDEN_DEPTH),
+      .NUM_TP_CTRL     (NUM_TP_CTRL),
+      .NUM_TP_OBS      (NUM_TP_OBS),
+      .CPU_IN_CUT      (CPU_IN_CUT),
+      .NUM_MEMS        (NUM_MEMS),
+      .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
+      .MEM_ADDR_WIDTH  (MEM_ADDR_WIDTH),
+      .MEM_DOMAIN      (MEM_DOMAIN),
+      .MBIST_PIPE      (MBIST_PIPE)
   ) u_lbist (
-      .clk           (tb_clk),
-      .rst_n         (rst_n),
-      .PSEL          (PSEL),
-      .PENABLE       (PENABLE),
-      .PWRITE        (PWRITE),
-      .PADDR         (PADDR),
-      .PWDATA        (PWDATA),
-      .PSTRB         (PSTRB),
-      .PPROT         (PPROT),
-      .PREADY        (PREADY),
-      .PRDATA        (PRDATA),
-      .PSLVERR       (PSLVERR),
-      .tck           (tb_tck),
-      .tms           (tms),
-      .tdi           (tdi),
-      .trst_n        (trst_n),
-      .tdo           (tdo),
-      .tdo_en        (tdo_en),
-      .chan_in       (chan_in),
-      .chan_out      (chan_out),
-      .chan_strobe   (chan_strobe),
-      .cut_si        (cut_si),
-      .cut_so        (cut_so),
-      .cut_se        (cut_se),
-      .cut_clk       (cut_clk),
-      .cut_test_mode (cut_test_mode),
-      .cut_tp_ctrl_en(cut_tp_ctrl_en),
-      .cut_tp_obs_en (cut_tp_obs_en),
-      .rst_req       (rst_req),
-      .rst_ack       (rst_ack),
-      .irq           (irq)
+      .clk                 (tb_clk),
+      .rst_n               (rst_n),
+      .PSEL                (PSEL),
+      .PENABLE             (PENABLE),
+      .PWRITE              (PWRITE),
+      .PADDR               (PADDR),
+      .PWDATA              (PWDATA),
+      .PSTRB               (PSTRB),
+      .PPROT               (PPROT),
+      .PREADY              (PREADY),
+      .PRDATA              (PRDATA),
+      .PSLVERR             (PSLVERR),
+      .tck                 (tb_tck),
+      .tms                 (tms),
+      .tdi                 (tdi),
+      .trst_n              (trst_n),
+      .tdo                 (tdo),
+      .tdo_en              (tdo_en),
+      .chan_in             (chan_in),
+      .chan_out            (chan_out),
+      .chan_strobe         (chan_strobe),
+      .cut_si              (cut_si),
+      .cut_so              (cut_so),
+      .cut_se              (cut_se),
+      .cut_clk             (cut_clk),
+      .cut_test_mode       (cut_test_mode),
+      .cut_tp_ctrl_en      (cut_tp_ctrl_en),
+      .cut_tp_obs_en       (cut_tp_obs_en),
+      .rst_req             (rst_req),
+      .rst_ack             (rst_ack),
+      .irq                 (irq),
+      .mbist_cmd_op        (mbist_cmd_op),
+      .mbist_cmd_addr      (mbist_cmd_addr),
+      .mbist_cmd_data      (mbist_cmd_data),
+      .mbist_cmd_background(mbist_cmd_background),
+      .mbist_cmd_element   (mbist_cmd_element),
+      .mbist_cmd_pass      (mbist_cmd_pass),
+      .mbist_cmd_repair    (mbist_cmd_repair),
+      .mbist_mem_sel       (mbist_mem_sel),
+      .mbist_chain_si      (mbist_chain_si),
+      .mbist_chain_so      (mbist_chain_so)
   );
+
+  // Memories in their collars, chained from collar 0 to collar NUM_MEMS - 1
+  wire [NUM_MEMS:0] mem_chain;
+
+  assign mem_chain[0]   = mbist_chain_si;
+  assign mbist_chain_so = mem_chain[NUM_MEMS];
+
+  genvar mem_index;
+  generate
+    for (mem_index = 0; mem_index < NUM_MEMS; mem_index = mem_index + 1) begin : g_mem
+      localparam integer ADDR_WIDTH = {27'd0, MEM_ADDR_WIDTH[5*mem_index+:5]};
+      localparam integer DOMAIN = {29'd0, MEM_DOMAIN[3*mem_index+:3]};
+      localparam integer DATA_WIDTH = {24'd0, MEM_DATA_WIDTH[8*mem_index+:8]};
+      localparam integer COL_MUX = {28'd0, MEM_COL_MUX[4*mem_index+:4]};
+      localparam integer READ_LATENCY = {30'd0, MEM_READ_LATENCY[2*mem_index+:2]};
+      localparam integer SPARE_ROWS = {29'd0, MEM_SPARE_ROWS[3*mem_index+:3]};
+      localparam integer SPARE_COLS = {30'd0, MEM_SPARE_COLS[2*mem_index+:2]};
+      localparam integer MUX_BITS = (COL_MUX == 8) ? 3 : (COL_MUX == 4) ? 2 : (COL_MUX == 2) ? 1 : 0;
+      localparam integer ROW_WIDTH = ADDR_WIDTH - MUX_BITS;
+      localparam integer ROW_SLOTS = (SPARE_ROWS > 0) ? SPARE_ROWS : 1;
+      localparam integer COL_SLOTS = (SPARE_COLS > 0) ? SPARE_COLS : 1;
+
+      wire                           mem_ce;
+      wire                           mem_we;
+      wire [         ADDR_WIDTH-1:0] mem_addr;
+      wire [         DATA_WIDTH-1:0] mem_wdata;
+      wire [         DATA_WIDTH-1:0] mem_rdata;
+      wire [          ROW_SLOTS-1:0] mem_row_repair_en;
+      wire [ROW_SLOTS*ROW_WIDTH-1:0] mem_row_repair_addr;
+      wire [          COL_SLOTS-1:0] mem_col_repair_en;
+      wire [        COL_SLOTS*7-1:0] mem_col_repair_bit;
+      wire [         DATA_WIDTH-1:0] mem_func_rdata;
+
+      bdf_mbist_collar #(
+          .BUS_ADDR_WIDTH(MBIST_ADDR_WIDTH),
+          .ADDR_WIDTH    (ADDR_WIDTH),
+          .DATA_WIDTH    (DATA_WIDTH),
+          .COL_MUX       (COL_MUX),
+          .READ_LATENCY  (READ_LATENCY),
+          .SPARE_ROWS    (SPARE_ROWS),
+          .SPARE_COLS    (SPARE_COLS)
+      ) u_collar (
+          .clk                (cut_clk[DOMAIN]),
+          .rst_n              (rst_n),
+          .test_en            (cut_test_mode),
+          .sel                (mbist_mem_sel[mem_index]),
+          .cmd_op             (mbist_cmd_op),
+          .cmd_addr           (mbist_cmd_addr),
+          .cmd_data           (mbist_cmd_data),
+          .cmd_background     (mbist_cmd_background),
+          .cmd_element        (mbist_cmd_element),
+          .cmd_pass           (mbist_cmd_pass),
+          .cmd_repair         (mbist_cmd_repair),
+          .chain_si           (mem_chain[mem_index]),
+          .chain_so           (mem_chain[mem_index+1]),
+          .func_ce            (func_ce[mem_index]),
+          .func_we            (func_we[mem_index]),
+          .func_addr          (func_addr[16*mem_index+:ADDR_WIDTH]),
+          .func_wdata         (func_wdata[128*mem_index+:DATA_WIDTH]),
+          .func_rdata         (mem_func_rdata),
+          .mem_ce             (mem_ce),
+          .mem_we             (mem_we),
+          .mem_addr           (mem_addr),
+          .mem_wdata          (mem_wdata),
+          .mem_rdata          (mem_rdata),
+          .mem_row_repair_en  (mem_row_repair_en),
+          .mem_row_repair_addr(mem_row_repair_addr),
+          .mem_col_repair_en  (mem_col_repair_en),
+          .mem_col_repair_bit (mem_col_repair_bit)
+      );
+
+      bdf_tb_sram #(
+          .ADDR_WIDTH  (ADDR_WIDTH),
+          .DATA_WIDTH  (DATA_WIDTH),
+          .COL_MUX     (COL_MUX),
+          .READ_LATENCY(READ_LATENCY),
+          .SPARE_ROWS  (SPARE_ROWS),
+          .SPARE_COLS  (SPARE_COLS)
+      ) u_sram (
+          .clk                (cut_clk[DOMAIN]),
+          .mem_ce             (mem_ce),
+          .mem_we             (mem_we),
+          .mem_addr           (mem_addr),
+          .mem_wdata          (mem_wdata),
+          .mem_rdata          (mem_rdata),
+          .mem_row_repair_en  (mem_row_repair_en),
+          .mem_row_repair_addr(mem_row_repair_addr),
+          .mem_col_repair_en  (mem_col_repair_en),
+          .mem_col_repair_bit (mem_col_repair_bit)
+      );
+
+      // Widen the read data to its 128-bit slot
+      assign func_rdata[128*mem_index+:DATA_WIDTH] = mem_func_rdata;
+      if (DATA_WIDTH < 128) begin : g_pad
+        assign func_rdata[128*mem_index+DATA_WIDTH+:128-DATA_WIDTH] = {(128 - DATA_WIDTH) {1'b0}};
+      end
+    end
+  endgenerate
 
   // Circuit under test
 `ifdef BDF_REF_CUT

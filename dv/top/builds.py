@@ -1,12 +1,14 @@
 # Top-level build configurations
 
 from dataclasses import dataclass, field, replace
+from typing import Tuple
 
 from dv.common.runner import REPO_ROOT, read_filelist
 
 TOPLEVEL = "bdf_tb_top"
 TB_SOURCES = [
     REPO_ROOT / "dv" / "cut" / "bdf_cut_scan_chains.v",
+    REPO_ROOT / "dv" / "cut" / "bdf_tb_sram.v",
     REPO_ROOT / "dv" / "cut" / "bdf_sweep_cut.v",
     REPO_ROOT / "dv" / "top" / "bdf_tb_top.v",
 ]
@@ -17,8 +19,58 @@ REF_CUT_SOURCES = [
                  "bdf_cut_cpu.v", "bdf_ref_cut.v")
 ]
 
+COLLAR_FILELIST = REPO_ROOT / "rtl" / "bdf_mbist_collar.f"
+
 # X source modes of the testbench
 X_RANDOM, X_HELD, X_UNKNOWN = 0, 1, 2
+
+MEMORY_FIELDS = (
+    # (block or testbench parameter, Memory attribute, bits per memory)
+    ("MEM_ADDR_WIDTH", "addr_width", 5),
+    ("MEM_DOMAIN", "domain", 3),
+    ("MEM_DATA_WIDTH", "data_width", 8),
+    ("MEM_COL_MUX", "col_mux", 4),
+    ("MEM_READ_LATENCY", "read_latency", 2),
+    ("MEM_SPARE_ROWS", "spare_rows", 3),
+    ("MEM_SPARE_COLS", "spare_cols", 2),
+)
+MAX_MEMS = 16
+
+
+@dataclass(frozen=True)
+class Memory:
+    """One testbench SRAM and its collar."""
+
+    addr_width: int
+    domain: int
+    data_width: int
+    col_mux: int = 1
+    read_latency: int = 1
+    spare_rows: int = 1
+    spare_cols: int = 1
+
+    @property
+    def depth(self):
+        return 1 << self.addr_width
+
+    @property
+    def row_width(self):
+        return self.addr_width - (self.col_mux.bit_length() - 1)
+
+    @property
+    def rows(self):
+        return 1 << self.row_width
+
+
+def pack_field(memories, attribute, width):
+    value = 0
+    for index, memory in enumerate(memories):
+        value |= getattr(memory, attribute) << (width * index)
+    return value
+
+
+def verilog_literal(value, width):
+    return f"{width}'h{value:x}"
 
 PARAMETER_NAMES = (
     "NUM_CHAINS", "MAX_CHAIN_LEN", "NUM_CHANNELS", "NUM_DOMAINS", "PRPG_WIDTH", "MISR_WIDTH",
@@ -42,10 +94,16 @@ class Build:
     x_mode: int = X_RANDOM
     x_seed: int = 0x1BDF5EED
     simulator: str = "verilator"
+    memories: Tuple[Memory, ...] = ()
+    mbist_pipe: int = 1
 
     def sources(self):
         """RTL sources, include folders and the parameters of the file list."""
         sources, includes, parameters = read_filelist(self.filelist)
+        if COLLAR_FILELIST.is_file():
+            collar_sources, collar_includes, _ = read_filelist(COLLAR_FILELIST)
+            sources += [source for source in collar_sources if source not in sources]
+            includes += [folder for folder in collar_includes if folder not in includes]
 
         # Icarus has no concurrent assertions, so its runs go without the bound checkers
         if self.simulator == "verilator":
@@ -67,11 +125,27 @@ class Build:
         if missing:
             raise ValueError(f"build {self.name} does not set {', '.join(missing)}")
         values["CPU_IN_CUT"] = self.cpu_in_cut
+        values.update(self.memory_params())
         return values
+
+    def memory_params(self):
+        """Memory BIST parameters of the block, with MEM_ADDR_WIDTH and MEM_DOMAIN as lists."""
+        if not 1 <= len(self.memories) <= MAX_MEMS:
+            raise ValueError(f"build {self.name} has {len(self.memories)} memories")
+        return dict(
+            NUM_MEMS=len(self.memories),
+            MBIST_ADDR_WIDTH=max(memory.addr_width for memory in self.memories),
+            MEM_ADDR_WIDTH=[memory.addr_width for memory in self.memories],
+            MEM_DOMAIN=[memory.domain for memory in self.memories],
+            MBIST_PIPE=self.mbist_pipe,
+        )
 
     def hdl_parameters(self):
         """Parameters of the testbench top."""
         values = self.params()
+        for name, attribute, width in MEMORY_FIELDS:
+            values[name] = verilog_literal(pack_field(self.memories, attribute, width),
+                                           width * MAX_MEMS)
         values["CUT_UNEQUAL"] = self.cut_unequal
         values["CUT_X_CELL"] = self.cut_x_cell
         if self.cut_fault_cell >= 0:
@@ -93,47 +167,96 @@ REFERENCE_OVERRIDES = dict(
     NUM_SESSIONS=4, NUM_SEEDS=8, GOLDEN_DEPTH=32, NUM_TP_CTRL=16, NUM_TP_OBS=16)
 
 
-def sweep(name, **overrides):
-    return Build(name, "rtl/bdf_lbist.f", overrides, build_args=SPLIT_ARGS)
+# Testbench memories of the small and large builds, with the specification's address
+# widths and domains. The small build's memory 1 has 16-bit words, one spare row and two
+# spare columns and 512 rows, the shape of the design review's fault map.
+SMALL_MEMORIES = (
+    Memory(12, 0, 32, col_mux=4, read_latency=2, spare_rows=2, spare_cols=1),
+    Memory(10, 1, 16, col_mux=2, read_latency=1, spare_rows=1, spare_cols=2),
+    Memory(8, 0, 8, col_mux=1, read_latency=2, spare_rows=2, spare_cols=2),
+    Memory(6, 1, 12, col_mux=8, read_latency=1, spare_rows=1, spare_cols=0),
+)
+LARGE_MEMORIES = tuple(
+    Memory(addr_width, index % 8, data_width, col_mux=col_mux, read_latency=1 + index % 2,
+           spare_rows=index % 5, spare_cols=index % 3)
+    for index, (addr_width, data_width, col_mux) in enumerate([
+        (14, 64, 8), (12, 32, 4), (10, 16, 2), (8, 8, 1), (14, 128, 4), (12, 24, 8),
+        (10, 40, 1), (8, 72, 2), (11, 16, 4), (9, 4, 1), (7, 36, 2), (5, 20, 8),
+        (13, 32, 2), (6, 128, 1), (4, 8, 4), (12, 96, 8)]))
+
+# Sweep memories, between them at both ends of every range
+ONE_MEMORY = (Memory(4, 0, 4, col_mux=1, read_latency=1, spare_rows=0, spare_cols=0),)
+DEEP_MEMORIES = (
+    Memory(16, 1, 128, col_mux=8, read_latency=2, spare_rows=4, spare_cols=2),
+    Memory(4, 0, 4, col_mux=2, read_latency=1, spare_rows=3, spare_cols=1),
+)
+SIXTEEN_MEMORIES = tuple(
+    Memory(4 + index % 5, index % 8, [4, 128, 9, 33, 64, 17, 100, 5][index % 8],
+           col_mux=[1, 2, 4, 8][index % 4], read_latency=1 + (index // 4) % 2,
+           spare_rows=index % 5, spare_cols=(index // 2) % 3)
+    for index in range(16))
+THREE_MEMORIES = (
+    Memory(7, 2, 16, col_mux=4, read_latency=2, spare_rows=4, spare_cols=0),
+    Memory(5, 0, 128, col_mux=1, read_latency=1, spare_rows=0, spare_cols=2),
+    Memory(6, 1, 6, col_mux=8, read_latency=2, spare_rows=1, spare_cols=1),
+)
+FIVE_MEMORIES = (
+    Memory(9, 3, 20, col_mux=2, read_latency=1, spare_rows=2, spare_cols=2),
+    Memory(4, 1, 4, col_mux=4, read_latency=2, spare_rows=4, spare_cols=1),
+    Memory(8, 0, 48, col_mux=8, read_latency=2, spare_rows=3, spare_cols=0),
+    Memory(6, 2, 128, col_mux=1, read_latency=1, spare_rows=0, spare_cols=1),
+    Memory(5, 3, 10, col_mux=2, read_latency=1, spare_rows=1, spare_cols=2),
+)
+
+
+def sweep(name, memories, mbist_pipe, **overrides):
+    return Build(name, "rtl/bdf_lbist.f", overrides, build_args=SPLIT_ARGS, memories=memories,
+                 mbist_pipe=mbist_pipe)
 
 
 BUILDS = {
     build.name: build
     for build in [
-        Build("small", "rtl/bdf_lbist_small.f"),
-        Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1),
-        Build("unequal", "rtl/bdf_lbist_small.f", cut_unequal=1, cut_x_cell=1),
-        Build("large", "rtl/bdf_lbist_large.f", build_args=SPLIT_ARGS, single_run=True),
-        Build("reference", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES),
-        Build("reference_cut", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, ref_cut=True),
+        Build("small", "rtl/bdf_lbist_small.f", memories=SMALL_MEMORIES),
+        Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1, memories=SMALL_MEMORIES),
+        Build("unequal", "rtl/bdf_lbist_small.f", cut_unequal=1, cut_x_cell=1,
+              memories=SMALL_MEMORIES),
+        Build("large", "rtl/bdf_lbist_large.f", build_args=SPLIT_ARGS, single_run=True,
+              memories=LARGE_MEMORIES, mbist_pipe=2),
+        Build("reference", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, memories=SMALL_MEMORIES),
+        Build("reference_cut", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, ref_cut=True,
+              memories=SMALL_MEMORIES),
         Build("reference_x", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, ref_cut=True,
-              x_mode=X_UNKNOWN, simulator="icarus"),
-        sweep("two_cells", NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
+              x_mode=X_UNKNOWN, simulator="icarus", memories=SMALL_MEMORIES),
+        replace(Build("small_pipe2", "rtl/bdf_lbist_small.f", memories=SMALL_MEMORIES),
+                mbist_pipe=2),
+        sweep("two_cells", ONE_MEMORY, 4, NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=16,
               NUM_TP_CTRL=0, NUM_TP_OBS=0),
-        sweep("long_chains", NUM_CHAINS=2, MAX_CHAIN_LEN=4096, NUM_CHANNELS=1, NUM_DOMAINS=2,
+        sweep("long_chains", DEEP_MEMORIES, 3, NUM_CHAINS=2, MAX_CHAIN_LEN=4096, NUM_CHANNELS=1, NUM_DOMAINS=2,
               PRPG_WIDTH=64, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=1,
               NUM_TP_CTRL=1, NUM_TP_OBS=1),
-        sweep("wide", NUM_CHAINS=512, MAX_CHAIN_LEN=2, NUM_CHANNELS=16, NUM_DOMAINS=8,
+        sweep("wide", SIXTEEN_MEMORIES, 2, NUM_CHAINS=512, MAX_CHAIN_LEN=2, NUM_CHANNELS=16, NUM_DOMAINS=8,
               PRPG_WIDTH=64, MISR_WIDTH=64, NUM_SESSIONS=8, NUM_SEEDS=64, GOLDEN_DEPTH=1024,
               NUM_TP_CTRL=256, NUM_TP_OBS=256),
-        sweep("narrow_ring", NUM_CHAINS=512, MAX_CHAIN_LEN=31, NUM_CHANNELS=4, NUM_DOMAINS=3,
+        sweep("narrow_ring", THREE_MEMORIES, 1, NUM_CHAINS=512, MAX_CHAIN_LEN=31, NUM_CHANNELS=4, NUM_DOMAINS=3,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=4, GOLDEN_DEPTH=8,
               NUM_TP_CTRL=1, NUM_TP_OBS=0),
-        sweep("middle", NUM_CHAINS=100, MAX_CHAIN_LEN=300, NUM_CHANNELS=5, NUM_DOMAINS=4,
+        sweep("middle", FIVE_MEMORIES, 3, NUM_CHAINS=100, MAX_CHAIN_LEN=300, NUM_CHANNELS=5, NUM_DOMAINS=4,
               PRPG_WIDTH=40, MISR_WIDTH=24, NUM_SESSIONS=3, NUM_SEEDS=20, GOLDEN_DEPTH=100,
               NUM_TP_CTRL=37, NUM_TP_OBS=5),
 
         # Diagnostic re-run builds, each with one stuck cell in the CUT
         Build("rerun_small", "rtl/bdf_lbist_small.f", cut_fault_cell=5 * 256 + 100,
-              cut_fault_value=1),
+              cut_fault_value=1, memories=SMALL_MEMORIES),
         Build("rerun_large", "rtl/bdf_lbist_large.f", dict(NUM_CHAINS=64, MAX_CHAIN_LEN=48),
-              build_args=SPLIT_ARGS, cut_fault_cell=40 * 48 + 20, cut_fault_value=1),
-        replace(sweep("rerun_two_cells", NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=3,
+              build_args=SPLIT_ARGS, cut_fault_cell=40 * 48 + 20, cut_fault_value=1,
+              memories=LARGE_MEMORIES, mbist_pipe=2),
+        replace(sweep("rerun_two_cells", ONE_MEMORY, 1, NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=3,
                       NUM_DOMAINS=1, PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=2,
                       GOLDEN_DEPTH=16, NUM_TP_CTRL=0, NUM_TP_OBS=0),
                 cut_fault_cell=0, cut_fault_value=1),
-        replace(sweep("rerun_odd_groups", NUM_CHAINS=7, MAX_CHAIN_LEN=24, NUM_CHANNELS=3,
+        replace(sweep("rerun_odd_groups", THREE_MEMORIES, 4, NUM_CHAINS=7, MAX_CHAIN_LEN=24, NUM_CHANNELS=3,
                       NUM_DOMAINS=3, PRPG_WIDTH=24, MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=4,
                       GOLDEN_DEPTH=8, NUM_TP_CTRL=3, NUM_TP_OBS=0),
                 cut_unequal=1, cut_x_cell=1, cut_fault_cell=83, cut_fault_value=0),

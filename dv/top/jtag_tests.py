@@ -8,6 +8,7 @@ from dv.model import regs, timeline
 from dv.model.regs import Globals
 from dv.top.jtag_agent import (
     BYPASS,
+    GOLDEN_SIB,
     IDCODE,
     IDCODE_LENGTH,
     IDCODE_VALUE,
@@ -349,7 +350,7 @@ class IjtagNetworkTest(JtagTest):
             await port.open_sibs(chosen)
             await port.scan()
             lengths.append(NUM_SIBS + SEGMENT_LENGTH * count)
-        self.progress(f"DR lengths with 0 to 7 open SIBs: {lengths}")
+        self.progress(f"DR lengths with 0 to {NUM_SIBS} open SIBs: {lengths}")
 
         # Close every SIB with a scan of zeros
         await port.scan(set())
@@ -572,7 +573,7 @@ class BridgeReadTest(JtagTest):
         compared = 0
         for sib in range(NUM_SIBS):
             inside = [addr for addr in mapped if window_of(addr)[0] == sib]
-            if sib == NUM_SIBS - 1:
+            if sib == GOLDEN_SIB:
                 inside = goldens
             chosen = self.rng.sample(inside, min(self.PER_WINDOW, len(inside)))
             chosen += [addr for addr in unmapped if window_of(addr)[0] == sib][:2]
@@ -620,8 +621,11 @@ class BridgeWriteTest(JtagTest):
 
         # Refuse writes to read-only and unmapped words and to CTRL without a key
         refused = [regs.ID, regs.PARAM2, regs.STATUS, regs.ERROR_INFO, regs.PATTERN_LIVE,
-                   regs.result_address(1, regs.LAST_SIG_LO), 0x14, 0x3C,
-                   regs.SESSION_BASE + 0x38, regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"]]
+                   regs.result_address(1, regs.LAST_SIG_LO), regs.PARAM4, 0x3C,
+                   regs.SESSION_BASE + regs.SESSION_STRIDE * p["NUM_SESSIONS"],
+                   regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"],
+                   regs.mem_window_address(0, regs.MEM_STATUS),
+                   regs.mem_window_address(p["NUM_MEMS"], regs.APPLIED_COLS)]
         for addr in refused:
             segment = await self.bridge_write(addr, self.rng.getrandbits(32))
             self.expect(segment.status == STATUS_ERROR, f"write to {addr:#06x} was not refused")

@@ -599,6 +599,7 @@ class RegisterMirror:
     def reset(self):
         self.known = {}
         self.records = [regs.ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
+        self.windows = [[0] * regs.MEM_WINDOW_WORDS for _ in range(self.params["NUM_MEMS"])]
         self.sticky = 0
         self.error_info = 0
         self.pattern_live = 0
@@ -610,8 +611,12 @@ class RegisterMirror:
         addr &= 0xFFFC
         register = regs.lookup(addr, self.params)
         in_results = regs.RESULT_BASE <= addr < regs.SEED_BASE
-        if self.running and (addr in self.RUN_REGISTERS or in_results):
+        in_windows = register is not None and addr >= regs.MEM_BASE
+        if self.running and (addr in self.RUN_REGISTERS or in_results or in_windows):
             return None, 0
+        if in_windows:
+            memory, offset = divmod(addr - regs.MEM_BASE, regs.MEM_STRIDE)
+            return self.windows[memory][offset // 4], 0xFFFFFFFF
         if addr == regs.STATUS:
             return 0, self.status_mask
         if addr == regs.STICKY:
@@ -667,7 +672,12 @@ class RegisterMirror:
             self.sticky &= ~(transfer.wdata & mask & register.writable)
             return
         old = self.value(addr)[0] or 0
-        self.known[addr] = ((old & ~mask) | (transfer.wdata & mask)) & register.writable
+        value = ((old & ~mask) | (transfer.wdata & mask)) & register.writable
+        if addr >= regs.MEM_BASE:
+            memory, offset = divmod(addr - regs.MEM_BASE, regs.MEM_STRIDE)
+            self.windows[memory][offset // 4] = value
+            return
+        self.known[addr] = value
 
     def apply_run(self, result, config_error=False):
         """Take the outcome of a finished run from the model."""
@@ -675,6 +685,13 @@ class RegisterMirror:
         self.error_info = result.error_info
         if not config_error:
             self.records = list(result.records)
+
+            # Take the model's windows, or clear words 0 and 1 as a passing START does
+            if getattr(result, "windows", None) is not None:
+                self.windows = [list(window) for window in result.windows]
+            else:
+                for window in self.windows:
+                    window[0:2] = [0, 0]
         self.status_mask = self.IDLE_STATUS_MASK
         self.pattern_live = None
         self.running = False
@@ -891,6 +908,10 @@ class BdfEnv(uvm_env):
         dut.rst_ack.value = 0
         dut.func_rst_n.value = 0
         dut.chan_in.value = 0
+        dut.func_ce.value = 0
+        dut.func_we.value = 0
+        dut.func_addr.value = 0
+        dut.func_wdata.value = 0
         dut.tms.value = 1
         dut.tdi.value = 0
 

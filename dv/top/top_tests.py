@@ -283,6 +283,9 @@ class BdfTest(uvm_test):
         for session in range(self.params["NUM_SESSIONS"]):
             for word in range(8):
                 await self.regs.read(regs.result_address(session, 4 * word))
+        for memory in range(self.params["NUM_MEMS"]):
+            for word in range(regs.MEM_WINDOW_WORDS):
+                await self.regs.read(regs.mem_window_address(memory, 4 * word))
 
     async def run_and_check(self, run, sessions, label, **flags):
         """Program, start and check one run that goes to its end."""
@@ -310,6 +313,7 @@ class BdfTest(uvm_test):
         candidates += [regs.TP_CTRL_BASE + regs.TP_STRIDE * s + offset
                        for s in range(p["NUM_SESSIONS"]) for offset in range(0, 0x40, 4)]
         candidates += range(regs.GOLDEN_BASE, regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"], 4)
+        candidates += range(regs.MEM_BASE, regs.mem_window_address(p["NUM_MEMS"]), 4)
         return [addr for addr in candidates if regs.lookup(addr, p) is not None]
 
     def unmapped_addresses(self):
@@ -322,7 +326,8 @@ class BdfTest(uvm_test):
                  regs.SEED_BASE + 8 * p["NUM_SEEDS"],
                  regs.STATIC_MASK_BASE + 4 * ((p["NUM_CHAINS"] + 31) // 32),
                  regs.TP_CTRL_BASE + regs.TP_STRIDE * p["NUM_SESSIONS"],
-                 regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"], 0xFFFC]
+                 regs.GOLDEN_BASE + 8 * p["GOLDEN_DEPTH"],
+                 regs.mem_window_address(p["NUM_MEMS"]), 0xFFFC]
         sample = [self.rng.randrange(0, 0x10000, 4) for _ in range(4 * UNMAPPED_SAMPLES)]
         result = [addr for addr in edges if addr < 0x10000 and regs.lookup(addr, p) is None]
         result += [addr for addr in sample if regs.lookup(addr, p) is None][:UNMAPPED_SAMPLES]
@@ -1263,7 +1268,7 @@ class ConfigErrorTest(BdfTest):
             ("SE_PRE zero", dict(se_pre=0), []),
             ("SE_POST zero", dict(se_post=0), []),
             ("re-run of a top-up session", {}, [dict(mode=regs.MODE_TOPUP), dict(mode=regs.MODE_RERUN)]),
-            ("mode 3", {}, [dict(mode=3)]),
+            ("memory mode 3", {}, [dict(mode=regs.MODE_MEMORY, mbist_mode=3, mem_set=1)]),
             ("no patterns", {}, [good, good, dict(patterns=0)]),
             ("empty domain set", {}, [dict(domains=0)]),
             ("domain past NUM_DOMAINS", {}, [dict(domains=1 << self.params["NUM_DOMAINS"])]),
