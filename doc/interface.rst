@@ -639,8 +639,8 @@ Pattern timeline
 
 Symbols: ``L`` = ``MAX_CHAIN_LEN``; ``DIV`` = 2, 4 or 8; ``H`` = ``DIV`` / 2;
 ``NSLOT`` = the largest ``START_d`` + ``COUNT_d`` over the domains in the session's set;
-``INIT_eff`` = ``INIT``, or ceil(``PRPG_WIDTH`` / ``NUM_CHANNELS``) when ``INIT`` is
-zero.
+``INIT_eff`` = ``INIT``, or min(ceil(``PRPG_WIDTH`` / ``NUM_CHANNELS``), 4 * ``DIV``)
+when ``INIT`` is zero.
 
 The capture window between two loads lasts
 
@@ -651,6 +651,12 @@ and the pattern period, from one load's first shift pulse to the next load's, is
 ``L * DIV + WN`` cycles. Nothing else adds a cycle. In the reference configuration at
 ``DIV`` = 2 with ``SE_PRE`` = ``SE_POST`` = 1 and three domains of two pulses in slots 0
 to 3, ``WN`` is 6 cycles.
+
+The default ``INIT`` fills the whole ring before slice 0 only where that takes at most
+four shift periods, so it never makes a top-up window longer than 4 * ``DIV`` cycles. In
+the small build at ``DIV`` = 2, for example, it is 8 cycles, so the 32-bit ring state at
+slice 0 depends on only 16 channel bits, and each shift period adds two more. An ``INIT``
+that you write is used as written, even when it lengthens the window.
 
 Within one load, with ``P(t)`` the edge of shift pulse ``t`` and ``W0`` = ``P(L-1)`` +
 ``DIV`` the first edge of the window:

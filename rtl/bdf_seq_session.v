@@ -64,8 +64,8 @@ module bdf_seq_session #(
   `include "bdf_regmap.vh"
 
   localparam integer MAX_DOMAINS = 8;
-  localparam integer INIT_DEFAULT_VALUE = (PRPG_WIDTH + NUM_CHANNELS - 1) / NUM_CHANNELS;
-  localparam [6:0] INIT_DEFAULT = INIT_DEFAULT_VALUE[6:0];
+  localparam integer INIT_RING_VALUE = (PRPG_WIDTH + NUM_CHANNELS - 1) / NUM_CHANNELS;
+  localparam [6:0] INIT_RING = INIT_RING_VALUE[6:0];
 
   // Latch the session fields
   reg [            1:0] div_sel_q;
@@ -83,6 +83,19 @@ module bdf_seq_session #(
   reg [            9:0] golden_base_q;
   reg [           23:0] reseed_q;
   reg [           23:0] checkpoint_q;
+
+  // Limit the default INIT to four shift periods
+  reg [            6:0] init_limit;
+
+  always @* begin
+    case (rf_div_sel)
+      DIV_SEL_2: init_limit = 7'd8;
+      DIV_SEL_4: init_limit = 7'd16;
+      default:   init_limit = 7'd32;
+    endcase
+  end
+
+  wire [6:0] init_default = (INIT_RING < init_limit) ? INIT_RING : init_limit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +122,7 @@ module bdf_seq_session #(
       pulse_count_q <= rf_sess_pulse_count;
       pulse_start_q <= rf_sess_pulse_start;
       mode_q        <= sess_rerun ? MODE_RERUN : rf_sess_mode;
-      init_q        <= (rf_sess_init == 7'd0) ? INIT_DEFAULT : rf_sess_init;
+      init_q        <= (rf_sess_init == 7'd0) ? init_default : rf_sess_init;
       fill_q        <= rf_sess_fill;
       dyn_mask_q    <= rf_sess_dyn_mask;
       mask_seed_q   <= rf_sess_mask_seed;

@@ -6,7 +6,7 @@ import sys
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
-from typing import List
+from typing import List, Optional
 
 import numpy as np
 
@@ -18,6 +18,7 @@ from dv.model.regs import Globals, Session
 BUILDS = {"reference": REFERENCE, "small": SMALL_BUILD}
 TARGET = 0.95
 TOPUP_MODES = (regs.MODE_BIST, regs.MODE_TOPUP)
+DIV_SELECTS = {div: select for select, div in regs.DIV_VALUES.items()}
 
 
 def progress(message):
@@ -45,6 +46,8 @@ class EncodingResult:
     init: int
     cubes: int
     care_bits: int
+    target: Optional[float] = TARGET
+    div: int = 2
     solved: int = 0
     checked_cubes: int = 0
     checked_bits: int = 0
@@ -58,16 +61,18 @@ class EncodingResult:
 
     @property
     def passed(self):
-        return self.fraction >= TARGET and not self.mismatch_count and self.checked_cubes > 0
+        met = self.target is None or self.fraction >= self.target
+        return met and not self.mismatch_count and self.checked_cubes > 0
 
 
-def check_decompression(params, init, solved, result):
+def check_decompression(params, init, solved, result, div=2):
     """Load the solved cubes through a top-up session of the model and compare care bits."""
     model = LbistModel(params, modes=TOPUP_MODES)
     length = params["MAX_CHAIN_LEN"]
     session = Session(mode=regs.MODE_TOPUP, domains=1, patterns=len(solved), init=init,
                       channel_words=[words for _, words in solved])
-    trace = model.run(Globals(sessions=1), [session], HoldCut(), compare=False).sessions[0].trace
+    run = Globals(sessions=1, div_sel=DIV_SELECTS[div])
+    trace = model.run(run, [session], HoldCut(), compare=False).sessions[0].trace
     for pattern, (cube, _) in enumerate(solved):
         for chain, cell, value in cube:
             loaded = int(trace.loaded_states[pattern, chain * length + cell])
@@ -79,10 +84,11 @@ def check_decompression(params, init, solved, result):
         result.checked_cubes += 1
 
 
-def measure(cubes, care_bits, seed=1, check=100, params=REFERENCE, init=0):
+def measure(cubes, care_bits, seed=1, check=100, params=REFERENCE, init=0, div=2):
     """First-solve fraction of random cubes, with a sample decompressed by the model."""
-    topup = solver.TopUpSolver(params, init)
-    result = EncodingResult(params, topup.init, cubes, care_bits)
+    topup = solver.TopUpSolver(params, init, div)
+    target = TARGET if params is REFERENCE else None
+    result = EncodingResult(params, topup.init, cubes, care_bits, target, div)
     rng = np.random.default_rng(seed)
     sample = []
     start = time.perf_counter()
@@ -100,7 +106,7 @@ def measure(cubes, care_bits, seed=1, check=100, params=REFERENCE, init=0):
             progress(f"{index + 1} cubes, {result.solved} solved on the first solve")
     result.seconds = time.perf_counter() - start
     if sample:
-        check_decompression(params, init, sample, result)
+        check_decompression(params, init, sample, result, div)
     progress(f"{result.checked_cubes} solved cubes decompressed by the model, "
              f"{result.checked_bits} care bits, {result.mismatch_count} mismatches")
     return result
@@ -109,13 +115,15 @@ def measure(cubes, care_bits, seed=1, check=100, params=REFERENCE, init=0):
 def report_text(result):
     p = result.params
     verdict = "pass" if result.passed else "fail"
+    target = "none, the target is set for the reference configuration" \
+        if result.target is None else f"at least {100 * result.target:.0f}%"
     rows = [
         ("Configuration", f"{p['NUM_CHAINS']} chains of {p['MAX_CHAIN_LEN']} cells, "
                           f"{p['NUM_CHANNELS']} channels, PRPG_WIDTH {p['PRPG_WIDTH']}, "
-                          f"INIT_eff {result.init}"),
+                          f"DIV {result.div}, INIT_eff {result.init}"),
         ("Random cubes", f"{result.cubes} of {result.care_bits} care bits"),
         ("Solved on the first solve", f"{result.solved} ({100 * result.fraction:.1f}%)"),
-        ("Target", f"at least {100 * TARGET:.0f}%"),
+        ("Target", target),
         ("Cubes decompressed by the model", f"{result.checked_cubes}, {result.checked_bits} "
                                             f"care bits, {result.mismatch_count} mismatches"),
         ("Solve time", f"{1000 * result.seconds / max(1, result.cubes):.0f} ms per cube"),
@@ -146,15 +154,18 @@ def main(argv=None):
                         help="configuration whose ring and chains are used")
     parser.add_argument("--init", type=int, default=0,
                         help="INIT of the top-up session, 0 for the default")
+    parser.add_argument("--div", type=int, choices=sorted(DIV_SELECTS), default=2,
+                        help="shift division, which limits the default INIT")
     args = parser.parse_args(argv)
     params = BUILDS[args.build]
     progress(f"{args.cubes} random cubes of {args.care_bits} care bits, {args.build} "
-             f"configuration, INIT {args.init or 'default'}")
-    result = measure(args.cubes, args.care_bits, args.seed, args.check, params, args.init)
+             f"configuration, DIV {args.div}, INIT {args.init or 'default'}")
+    result = measure(args.cubes, args.care_bits, args.seed, args.check, params, args.init,
+                     args.div)
     text = report_text(result)
     path = args.report or default_report()
-    if args.report is None and (args.build != "reference" or args.init):
-        path = path.with_name(f"report_{args.build}_init{result.init}.rst")
+    if args.report is None and (args.build != "reference" or args.init or args.div != 2):
+        path = path.with_name(f"report_{args.build}_div{args.div}_init{result.init}.rst")
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text(text)
     print(text, flush=True)

@@ -249,29 +249,29 @@ class LbistModel:
         toggle_states = np.array(toggle_states, dtype=np.uint64).reshape(loads, L) if s.fill else None
         return ring_states, toggle_states
 
-    def init_eff(self, session):
+    def init_eff(self, run, session):
         return timeline.init_eff(as_session(session).init, self.prpg_width,
-                                 self.params["NUM_CHANNELS"])
+                                 self.params["NUM_CHANNELS"], as_globals(run).div)
 
-    def channel_words(self, session, load):
+    def channel_words(self, run, session, load):
         """Channel words of one top-up load, zero where the session gives none."""
         s = as_session(session)
-        count = self.init_eff(s) + self.length
+        count = self.init_eff(run, s) + self.length
         given = s.channel_words or []
         words = list(given[load]) if load < len(given) and given[load] is not None else [0] * count
         if len(words) != count:
             raise ValueError(f"top-up load {load} takes {count} channel words, got {len(words)}")
         return words
 
-    def _topup_sequence(self, session, loads):
+    def _topup_sequence(self, run, session, loads):
         """Ring states S(j, t) of top-up loads and the mask seed that each load leaves."""
         W, L = self.prpg_width, self.length
         width_mask = (1 << self.params["NUM_CHANNELS"]) - 1
         ring_states = np.zeros((loads, L), dtype=np.uint64)
         end_states = np.zeros(loads, dtype=np.uint64)
         for j in range(loads):
-            words = [word & width_mask for word in self.channel_words(session, j)]
-            states, end_states[j] = ring.topup_states(words, self.init_eff(session), L, W,
+            words = [word & width_mask for word in self.channel_words(run, session, j)]
+            states, end_states[j] = ring.topup_states(words, self.init_eff(run, session), L, W,
                                                       self.ring_poly, self.params["NUM_CHANNELS"])
             ring_states[j] = states
         return ring_states, end_states
@@ -282,7 +282,7 @@ class LbistModel:
         loads = s.patterns + 1 if loads is None else loads
         L, C = self.length, self.num_chains
         if s.mode == regs.MODE_TOPUP:
-            ring_states, _ = self._topup_sequence(s, loads)
+            ring_states, _ = self._topup_sequence(run, s, loads)
             return self.shifter.outputs(ring_states.ravel()).reshape(loads, L, C), ring_states
         ring_states, toggle_states = self._ring_sequence(run, s, loads)
         slices = self.shifter.outputs(ring_states.ravel()).reshape(loads, L, C)
@@ -320,14 +320,14 @@ class LbistModel:
         rows = np.concatenate([captured, slices[1:count + 1].reshape(count, -1)], axis=1)
         return rows[:, self.unload_gather]
 
-    def mask_seeds(self, session, loads):
+    def mask_seeds(self, run, session, loads):
         """Mask LFSR seed of the unload in each load, zero for load 0 in top-up sessions."""
         s = as_session(session)
         W = self.prpg_width
         if s.mode == regs.MODE_TOPUP:
             seeds = np.zeros(loads, dtype=np.uint64)
             if loads > 1:
-                _, end_states = self._topup_sequence(s, loads - 1)
+                _, end_states = self._topup_sequence(run, s, loads - 1)
                 seeds[1:] = end_states
             return seeds
         return np.full(loads, s.mask_seed & ((1 << W) - 1), dtype=np.uint64)
@@ -401,7 +401,7 @@ class LbistModel:
             unload = np.zeros((0, L, C), dtype=np.uint8)
 
         # Mask and compact
-        seeds = self.mask_seeds(s, loads) if loads else np.zeros(0, dtype=np.uint64)
+        seeds = self.mask_seeds(run, s, loads) if loads else np.zeros(0, dtype=np.uint64)
         masked = self.unload_masks(run, s, seeds[1:unloaded + 1])
         self._check_x(index, unload, masked)
         compacted = np.where(masked, 0, unload).astype(np.uint8)

@@ -105,7 +105,8 @@ def session(params, chain_lengths, run, sess, cut, masks=None):
     state = toggle = None
     topup = sess.mode == 1
     channels = params["NUM_CHANNELS"]
-    init = sess.init or -(-W // channels)
+    div = 2 << run.div_sel
+    init = sess.init or min(-(-W // channels), 4 * div)
     listed = [index for index in sess.xslices if index is not None]
     mask_seed = bits_of(sess.mask_seed, W)
 

@@ -169,13 +169,13 @@ class TopUpSolution:
 class TopUpSolver:
     """Channel words of one top-up load that meet a cube and mask the X of its response."""
 
-    def __init__(self, params, init=0):
+    def __init__(self, params, init=0, div=2):
         self.width = W = params["PRPG_WIDTH"]
         self.length = L = params["MAX_CHAIN_LEN"]
         self.num_chains = params["NUM_CHAINS"]
         self.num_channels = n = params["NUM_CHANNELS"]
         self.chain_lengths = params.get("chain_lengths")
-        self.init = timeline.init_eff(init, W, n)
+        self.init = timeline.init_eff(init, W, n, div)
         self.num_words = self.init + L
         self.variables = V = self.num_words * n
         self.transition = transition_matrix(W)

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from dv.model import timeline
-from dv.model.regs import Globals, Session
+from dv.model.regs import MODE_TOPUP, Globals, Session
 
 REFERENCE = dict(NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4,
                  PRPG_WIDTH=32, MISR_WIDTH=32)
@@ -28,9 +28,29 @@ def test_reference_window_example():
 
 
 def test_init_eff():
-    assert timeline.init_eff(0, 32, 4) == 8
-    assert timeline.init_eff(0, 32, 3) == 11
-    assert timeline.init_eff(5, 32, 4) == 5
+    assert timeline.init_eff(0, 32, 4, 2) == 8
+    assert timeline.init_eff(0, 32, 3, 4) == 11
+    assert timeline.init_eff(5, 32, 4, 2) == 5
+
+    # Limit the default to four shift periods, never an explicit INIT
+    assert [timeline.init_eff(0, 32, 2, div) for div in (2, 4, 8)] == [8, 16, 16]
+    assert [timeline.init_eff(0, 64, 1, div) for div in (2, 4, 8)] == [8, 16, 32]
+    assert timeline.init_eff(0, 64, 16, 2) == 4
+    assert timeline.init_eff(40, 32, 2, 2) == 40
+
+
+@pytest.mark.parametrize("div_sel", [0, 1, 2])
+def test_default_init_overhead(div_sel):
+    # Shortest capture program at the default INIT, every ring width and channel count
+    session = Session(mode=MODE_TOPUP, domains=1, pulse_count=[1] * 8, pulse_start=[0] * 8)
+    run = Globals(div_sel=div_sel, se_pre=1, se_post=1)
+    for width, channels in itertools.product(range(16, 65), range(1, 17)):
+        params = dict(REFERENCE, PRPG_WIDTH=width, NUM_CHANNELS=channels)
+        line = timeline.LoadTimeline.for_session(run, session, params)
+        assert line.init == min(-(-width // channels), 4 * line.div)
+        assert line.period - line.length * line.div <= 4 * line.div, (width, channels)
+    progress(f"DIV {line.div}: default INIT within four shift periods for widths 16 to 64 "
+             "and 1 to 16 channels")
 
 
 def programs():

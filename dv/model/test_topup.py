@@ -80,9 +80,10 @@ def test_missing_words_and_wrong_counts():
 # Bit-level reference
 
 
-@pytest.mark.parametrize("channels,init,dynamic", [(3, 0, 1), (4, 2, 1), (1, 5, 0)])
-def test_topup_against_bit_level_reference(channels, init, dynamic):
-    rng = np.random.default_rng(channels * 10 + init)
+@pytest.mark.parametrize("channels,init,dynamic,div_sel", [(3, 0, 1, 0), (4, 2, 1, 0), (1, 5, 0, 0),
+                                                           (1, 0, 1, 0), (1, 0, 1, 2)])
+def test_topup_against_bit_level_reference(channels, init, dynamic, div_sel):
+    rng = np.random.default_rng(channels * 10 + init + 100 * div_sel)
     params = dict(REFERENCE, NUM_CHAINS=18, MAX_CHAIN_LEN=10, PRPG_WIDTH=21, MISR_WIDTH=16,
                   NUM_CHANNELS=channels, NUM_DOMAINS=2)
     C, L = params["NUM_CHAINS"], params["MAX_CHAIN_LEN"]
@@ -92,7 +93,7 @@ def test_topup_against_bit_level_reference(channels, init, dynamic):
     offsets = np.concatenate([[0], np.cumsum(lengths)[:-1]])
     x_cells = [int(offsets[2] + lengths[2] - 1), int(offsets[7])] if dynamic else []
     cut = TinyCut(lengths, domains, x_cells=x_cells)
-    topup = solver.TopUpSolver(params, init)
+    topup = solver.TopUpSolver(params, init, regs.DIV_VALUES[div_sel])
     patterns = 5
     positions = [(2, 0), (7, lengths[7] - 1)]
     listed = [0]
@@ -111,7 +112,7 @@ def test_topup_against_bit_level_reference(channels, init, dynamic):
     session = Session(mode=regs.MODE_TOPUP, domains=0b11, patterns=patterns, init=init,
                       checkpoint=2, dynamic_masking=dynamic, xslices=listed, channel_words=words,
                       pulse_count=[1] * 8, pulse_start=[1, 0] + [0] * 6)
-    run = Globals(sessions=1, static_mask=0b1000)
+    run = Globals(sessions=1, static_mask=0b1000, div_sel=div_sel)
     model = LbistModel(params, modes=TOPUP_MODES)
     result = model.run(run, [session], cut, compare=False)
     trace = result.sessions[0].trace
@@ -125,7 +126,7 @@ def test_topup_against_bit_level_reference(channels, init, dynamic):
         assert np.array_equal(trace.unload_masks[load].astype(int), np.array(masks[load]))
     assert result.sessions[0].signatures == signatures
     masked = int(trace.unload_masks[1:].sum()) - patterns * L
-    progress(f"{channels} channels, INIT {topup.init}, dynamic {dynamic}: {masked} dynamic "
+    progress(f"{channels} channels, DIV {run.div}, INIT {topup.init}, dynamic {dynamic}: {masked} dynamic "
              f"mask bits, {len(signatures)} signatures match the reference")
 
     # Expect the top-bit enable to mask slices outside the list

@@ -7,9 +7,14 @@ from .regs import DIV_VALUES, MODE_TOPUP, as_globals, as_session
 
 TAIL_MIN = 4
 
+# The default INIT fills the ring but takes at most this many shift periods
+INIT_SHIFT_PERIODS = 4
 
-def init_eff(init, prpg_width, num_channels):
-    return init if init else -(-prpg_width // num_channels)
+
+def init_eff(init, prpg_width, num_channels, div):
+    if init:
+        return init
+    return min(-(-prpg_width // num_channels), INIT_SHIFT_PERIODS * div)
 
 
 def slot_count(session):
@@ -57,11 +62,12 @@ class LoadTimeline:
         g = as_globals(run)
         s = as_session(session)
         topup = s.mode == MODE_TOPUP
+        div = DIV_VALUES[g.div_sel]
         return cls(
-            length=params["MAX_CHAIN_LEN"], div=DIV_VALUES[g.div_sel], se_pre=g.se_pre,
+            length=params["MAX_CHAIN_LEN"], div=div, se_pre=g.se_pre,
             se_post=g.se_post, domains=tuple(s.domain_list()), pulse_start=tuple(s.pulse_start),
             pulse_count=tuple(s.pulse_count), num_domains=params["NUM_DOMAINS"], topup=topup,
-            init=init_eff(s.init, params["PRPG_WIDTH"], params["NUM_CHANNELS"]) if topup else 0,
+            init=init_eff(s.init, params["PRPG_WIDTH"], params["NUM_CHANNELS"], div) if topup else 0,
         )
 
     @property

@@ -148,7 +148,7 @@ def expand(reference, words):
     s = topup_session(words)
     count = len(words)
     slices, _ = model.load_slices(topup_globals(), s)
-    seeds = model.mask_seeds(s, count + 1)
+    seeds = model.mask_seeds(topup_globals(), s, count + 1)
     masked = model.unload_masks(topup_globals(), s, seeds[1:])
     cells = model.unload_cell
     observed = np.ones((count, model.num_cells), dtype=bool)

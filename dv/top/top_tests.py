@@ -826,7 +826,6 @@ class TopUpTest(BdfTest):
     CARE_BITS = 96
     SOLVE_ATTEMPTS = 8
     OVERHEAD_TARGET = 4
-    REFERENCE_RING = dict(PRPG_WIDTH=32, NUM_CHANNELS=4)
 
     # Pulse programs of two and four capture slots
     TWO_SLOTS = dict(pulse_count=[2, 1] + [1] * 6, pulse_start=[0, 1] + [0] * 6)
@@ -849,13 +848,10 @@ class TopUpTest(BdfTest):
 
     # Cubes and channel words
 
-    def init_eff(self, init):
-        return timeline.init_eff(init, self.params["PRPG_WIDTH"], self.params["NUM_CHANNELS"])
-
-    def topup_solver(self, init):
-        key = self.init_eff(init)
+    def topup_solver(self, init, div):
+        key = timeline.init_eff(init, self.params["PRPG_WIDTH"], self.params["NUM_CHANNELS"], div)
         if key not in self.solvers:
-            self.solvers[key] = solver.TopUpSolver(self.chain_params, init)
+            self.solvers[key] = solver.TopUpSolver(self.chain_params, init, div)
         return self.solvers[key]
 
     def random_cube(self, count):
@@ -877,13 +873,13 @@ class TopUpTest(BdfTest):
                 self.progress(f"cube refused, drawing another: {error}")
         raise AssertionError(f"{self.SOLVE_ATTEMPTS} random cubes in a row did not solve")
 
-    def topup_case(self, patterns, init=0, x_cells=(), **fields):
+    def topup_case(self, patterns, init=0, x_cells=(), div=2, **fields):
         """A top-up session of solved random cubes, with random words for the filler load."""
         values = dict(mode=regs.MODE_TOPUP, patterns=patterns, init=init, checkpoint=1,
                       dynamic_masking=1)
         values.update(fields)
         case = TopUpCase(self.session(**values), x_cells=list(x_cells))
-        topup = self.topup_solver(init)
+        topup = self.topup_solver(init, div)
         for _ in range(patterns):
             cube, solution = self.solve_pattern(topup, case.x_cells,
                                                 case.session.valid_xslices())
@@ -995,7 +991,7 @@ class TopUpTest(BdfTest):
                 continue
             nslot = max(session.pulse_start[d] + session.pulse_count[d]
                         for d in session.domain_list())
-            init = session.init or -(-p["PRPG_WIDTH"] // p["NUM_CHANNELS"])
+            init = session.init or min(-(-p["PRPG_WIDTH"] // p["NUM_CHANNELS"]), 4 * div)
             window = max(run.se_pre + nslot + max(run.se_post, div // 2), init)
             period = p["MAX_CHAIN_LEN"] * div + window
             observed = report.periods.get(index)
@@ -1010,14 +1006,14 @@ class TopUpTest(BdfTest):
         """DIV 2, 4 and 8 with default and explicit INIT, after a BIST session at DIV 4."""
         L = self.params["MAX_CHAIN_LEN"]
         runs = [
-            (0, [self.topup_case(3, **self.FOUR_SLOTS),
-                 self.topup_case(2, init=6, checkpoint=0, fill=3, xslices=[5, L // 2],
+            (0, [self.topup_case(3, div=2, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=6, div=2, checkpoint=0, fill=3, xslices=[5, L // 2],
                                  golden_base=3, **self.TWO_SLOTS)]),
             (1, [self.session(patterns=2, checkpoint=1),
-                 self.topup_case(3, checkpoint=2, golden_base=2, **self.FOUR_SLOTS),
-                 self.topup_case(2, init=40, golden_base=4, **self.TWO_SLOTS)]),
-            (2, [self.topup_case(2, **self.FOUR_SLOTS),
-                 self.topup_case(2, init=3, golden_base=2, **self.TWO_SLOTS)]),
+                 self.topup_case(3, div=4, checkpoint=2, golden_base=2, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=40, div=4, golden_base=4, **self.TWO_SLOTS)]),
+            (2, [self.topup_case(2, div=8, **self.FOUR_SLOTS),
+                 self.topup_case(2, init=3, div=8, golden_base=2, **self.TWO_SLOTS)]),
         ]
         for div_sel, entries in runs:
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
@@ -1058,7 +1054,6 @@ class TopUpTest(BdfTest):
 
     def write_overhead(self):
         p = self.params
-        reference = all(p[name] == value for name, value in self.REFERENCE_RING.items())
         title = f"Top-up sessions on the {self.build.name} build"
         lines = [title, "-" * len(title), "",
                  f"{p['NUM_CHAINS']} chains of {p['MAX_CHAIN_LEN']} cells, {p['NUM_CHANNELS']} "
@@ -1079,14 +1074,12 @@ class TopUpTest(BdfTest):
                      f"{overhead:.2f}" if overhead is not None else "-",
                      f"at most {self.OVERHEAD_TARGET}", verdict]
             lines += [f"   * - {cells[0]}"] + [f"     - {cell}" for cell in cells[1:]]
-            if reference:
-                self.expect(verdict == "pass", f"top-up at DIV {div}: pattern overhead "
-                            f"{overhead} shift cycles is over the target of {self.OVERHEAD_TARGET}")
-        if not reference:
-            lines += ["", f"The target is set for the reference configuration (PRPG_WIDTH "
-                      f"{self.REFERENCE_RING['PRPG_WIDTH']}, {self.REFERENCE_RING['NUM_CHANNELS']} "
-                      "channels). On this build the window is at least INIT_eff cycles, so the "
-                      "overhead is over the target wherever INIT_eff exceeds 4 x DIV."]
+            self.expect(verdict == "pass", f"top-up at DIV {div}: pattern overhead "
+                        f"{overhead} shift cycles is over the target of {self.OVERHEAD_TARGET}")
+            self.progress(f"top-up at DIV {div}, INIT_eff {init}: period {period}, overhead "
+                          f"{overhead} shift cycles")
+        divs = {row[0] for row in rows}
+        self.expect(divs == {2, 4, 8}, f"top-up overhead measured at DIV {sorted(divs)} only")
         path = write_measurements(f"topup_{self.build.name}", lines)
         self.progress(f"wrote {path}")
 

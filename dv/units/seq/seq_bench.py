@@ -221,8 +221,10 @@ def applied_session(sess, cfg):
     return replace(cfg.session(sess.diag_session), mode=2) if sess.mode == 2 else sess
 
 
-def init_effective(sess, params):
-    return sess.init if sess.init else ceil_div(params.prpg_width, params.num_channels)
+def init_effective(sess, cfg, params):
+    if sess.init:
+        return sess.init
+    return min(ceil_div(params.prpg_width, params.num_channels), 4 * DIV_BY_SELECT[cfg.div_sel])
 
 
 def slot_count(sess, params):
@@ -234,7 +236,7 @@ def window_length(sess, cfg, params):
     half = DIV_BY_SELECT[cfg.div_sel] // 2
     length = cfg.se_pre + slot_count(sess, params) + max(cfg.se_post, half)
     if sess.mode == 1:
-        length = max(length, init_effective(sess, params))
+        length = max(length, init_effective(sess, cfg, params))
     return length
 
 
@@ -249,7 +251,7 @@ def expected_fields(sess, cfg, params):
         "pulse_count": sess.pulse_count,
         "pulse_start": sess.pulse_start,
         "mode": sess.mode,
-        "init": init_effective(sess, params),
+        "init": init_effective(sess, cfg, params),
         "fill": sess.fill,
         "dyn_mask": sess.dyn_mask,
         "mask_seed": sess.mask_seed & ((1 << params.prpg_width) - 1),
