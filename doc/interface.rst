@@ -297,6 +297,19 @@ that completes normally. ``rst_n`` must be part of the chip's cold reset, becaus
 drops test mode at once and is therefore itself a reset of the CUT. A clk-side reset
 also makes an access in flight on the bridge complete with its error flag set.
 
+An APB access that is in flight while the block is in reset, from the fall of ``rst_n``
+to the second edge after its rise, is not performed after the reset. A master that keeps
+the transfer in its access phase sees ``PREADY`` and ``PSLVERR`` high with ``PRDATA``
+zero in the first cycle after the release, so the access completes with an error at the
+third edge after ``rst_n`` rises. This holds whether ``rst_n`` fell in the setup phase or
+in the access phase, and the next access can follow back to back. The block does not
+complete such an access normally after the release, because the master could not tell
+a write into freshly reset registers from one that the reset cleared, and a START key
+would start a run that software did not ask for after the reset. The error tells the
+master to repeat the access, and the master never hangs. Note that a write that the
+register file took before ``rst_n`` fell has had its effect, which the reset clears
+again except in the golden table.
+
 ``trst_n`` resets the TAP side only: the TAP controller goes to Test-Logic-Reset, every
 SIB closes, ``tdo_en`` goes low and a bridge request in flight is dropped. Its effect on
 the clk side is given under Abort. The functional reset that the block requests at the

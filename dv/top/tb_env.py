@@ -186,7 +186,7 @@ class SignalLog:
 
 class ApbItem(uvm_sequence_item):
     def __init__(self, name="apb_item", write=False, addr=0, data=0, strb=0xF, prot=0,
-                 at_edge=None):
+                 at_edge=None, follow=()):
         super().__init__(name)
         self.write = write
         self.addr = addr
@@ -194,6 +194,7 @@ class ApbItem(uvm_sequence_item):
         self.strb = strb
         self.prot = prot
         self.at_edge = at_edge
+        self.follow = list(follow)
         self.transfer = None
 
     def __str__(self):
@@ -301,7 +302,8 @@ class ApbMonitor(uvm_monitor):
 
 
 class ApbDriver(uvm_driver):
-    """Hands each item to the cocotbext-apb master at a falling edge."""
+    """Hands each item to the cocotbext-apb master at a falling edge, with the items that
+    follow it back to back."""
 
     def build_phase(self):
         self.completions = uvm_tlm_analysis_fifo("completions", self)
@@ -323,13 +325,17 @@ class ApbDriver(uvm_driver):
                 await FallingEdge(dut.clk)
             else:
                 await wait_until(edge_time(item.at_edge - 1) + HALF_PERIOD_PS)
-            if item.write:
-                self.host.write_nowait(item.addr, item.data, strb=item.strb, prot=item.prot)
-            else:
-                self.host.read_nowait(item.addr, prot=item.prot)
+            accesses = [item] + item.follow
+            for access in accesses:
+                if access.write:
+                    self.host.write_nowait(access.addr, access.data, strb=access.strb,
+                                           prot=access.prot)
+                else:
+                    self.host.read_nowait(access.addr, prot=access.prot)
 
-            # Finish after the completion edge
-            item.transfer = await self.completions.get()
+            # Finish after the last completion edge
+            for access in accesses:
+                access.transfer = await self.completions.get()
             self.host.queue_rx.clear()
             await RisingEdge(dut.clk)
             self.seq_item_port.item_done()
@@ -683,11 +689,15 @@ class RegisterMirror:
 class Scoreboard(uvm_scoreboard):
     """Checks every APB transfer against the mirror and the rules of the bus."""
 
+    # An access in flight while the block is in reset ends at this edge after rst_n rises
+    RESET_COMPLETE_EDGE = 3
+
     def build_phase(self):
         self.fifo = uvm_tlm_analysis_fifo("fifo", self)
         self.errors = []
         self.mode = "idle"
         self.transfers = []
+        self.reset_transfers = []
         self.mirror = None
 
     def connect_phase(self):
@@ -719,7 +729,27 @@ class Scoreboard(uvm_scoreboard):
             return "mixed"
         return "blind" if log.before(start) == 1 else None
 
+    def reset_in_flight(self, transfer):
+        """(True, cycle in which rst_n last rose) when rst_n fell during the transfer."""
+        changes = self.cut["rst_n"].changes(edge_time(transfer.setup_edge),
+                                            edge_time(transfer.complete_edge))
+        rises = [time_ps // CLOCK_PERIOD_PS for time_ps, _, new in changes if new]
+        return any(not new for _, _, new in changes), (rises[-1] if rises else None)
+
+    def check_reset_rule(self, transfer, release):
+        """Never performed, and refused with PSLVERR and zero data after the release."""
+        self.reset_transfers.append(transfer)
+        expected_edge = None if release is None else release + self.RESET_COMPLETE_EDGE
+        if transfer.complete_edge != expected_edge or not transfer.pslverr or transfer.prdata:
+            self.error(f"{transfer.describe()} in flight at rst_n: completed at edge "
+                       f"{transfer.complete_edge} with PSLVERR {transfer.pslverr} and PRDATA "
+                       f"{transfer.prdata:#x}, expected edge {expected_edge}, PSLVERR 1, PRDATA 0")
+
     def check(self, transfer):
+        in_flight, release = self.reset_in_flight(transfer)
+        if in_flight:
+            self.check_reset_rule(transfer, release)
+            return
         blindness = self.blindness(transfer)
         if blindness == "mixed":
             self.logger.info(f"{transfer.describe()} spans a test mode change, not checked")

@@ -20,6 +20,7 @@ GROUPS = {
     "reference_x": ("reference_x", ["FourStateTest", "UnmaskedXTest"]),
     "reference_long": ("reference_cut", ["LongRunTest"]),
     "small_registers": ("small", ["RegisterAccessTest", "RegisterLockTest"]),
+    "small_apb_reset": ("small", ["ApbResetTest"]),
     "small_runs": ("small", ["BistRunTest", "FillStreamTest", "ReseedCheckpointTest",
                              "StaticMaskTest"]),
     "small_timing": ("small", ["TimingTest"]),

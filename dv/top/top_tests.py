@@ -24,6 +24,8 @@ from dv.top.tb_env import (
     CLOCK_PERIOD_PS,
     HALF_PERIOD_PS,
     HANDSHAKE_LIMIT,
+    ApbAccessSeq,
+    ApbItem,
     BdfEnv,
     current_cycle,
     edge_time,
@@ -467,6 +469,65 @@ class RegisterAccessTest(BdfTest):
         await wait_cycles(cycles)
         dut.rst_n.value = 1
         return current_cycle()
+
+
+# APB access in flight at rst_n
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ApbResetTest(BdfTest):
+    """Writes and reads in flight when rst_n falls, each followed at once by another access."""
+
+    RESET_CYCLES = 4
+    SETUP, ACCESS = 0, 1
+    OLD_TIMEOUT = 0x00ABCDEF
+    NEW_TIMEOUT = 0x00123456
+
+    async def scenario(self):
+        await self.regs.write(regs.TIMEOUT, self.OLD_TIMEOUT)
+        cases = [
+            ("TIMEOUT write in its access phase", self.ACCESS,
+             ApbItem(write=True, addr=regs.TIMEOUT, data=self.NEW_TIMEOUT),
+             ApbItem(write=False, addr=regs.TIMEOUT)),
+            ("ID read in its setup phase", self.SETUP, ApbItem(write=False, addr=regs.ID),
+             ApbItem(write=False, addr=regs.ID)),
+            ("ID read in its access phase", self.ACCESS, ApbItem(write=False, addr=regs.ID),
+             ApbItem(write=True, addr=regs.RUN_CFG, data=1)),
+            ("START key in its setup phase", self.SETUP,
+             ApbItem(write=True, addr=regs.CTRL, data=regs.START_KEY),
+             ApbItem(write=False, addr=regs.STATUS)),
+        ]
+        for label, phase, item, follow in cases:
+            refused, next_access = await self.reset_during(item, phase, follow)
+            self.progress(f"{label}: refused at edge {refused.complete_edge} with PSLVERR "
+                          f"{refused.pslverr}, next access set up at edge {next_access.setup_edge}")
+            self.expect(next_access.setup_edge == refused.complete_edge,
+                        f"{label}: next access set up at edge {next_access.setup_edge}, not "
+                        f"back to back after edge {refused.complete_edge}")
+
+        # Expect no run from the START key and every register at its reset value
+        await wait_cycles(64)
+        await self.read_everything()
+        scoreboard = self.env.scoreboard
+        self.expect(len(scoreboard.reset_transfers) == len(cases),
+                    f"the scoreboard saw {len(scoreboard.reset_transfers)} accesses in flight at "
+                    f"rst_n, expected {len(cases)}")
+        self.progress(f"{len(cases)} accesses in flight at rst_n refused and never performed")
+
+    async def reset_during(self, item, phase, follow):
+        """Pull rst_n low in the setup or access phase of item, with follow queued behind it."""
+        dut = cocotb.top
+        setup = current_cycle() + 2
+        item.at_edge = setup
+        item.follow = [follow]
+        access = cocotb.start_soon(ApbAccessSeq("in_flight", [item]).start(self.env.apb.sequencer))
+        await wait_until(edge_time(setup + phase) + HALF_PERIOD_PS)
+        dut.rst_n.value = 0
+        self.mirror.reset()
+        await wait_cycles(self.RESET_CYCLES)
+        dut.rst_n.value = 1
+        await access
+        return item.transfer, follow.transfer
 
 
 # Lock during a run

@@ -70,6 +70,12 @@ module bdf_apb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       setup && !golden && !hidden ##1 !hidden |-> !PREADY ##1 PREADY);
 
+  // An access phase that began in reset is refused in the first cycle after it
+  reset_access_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) && access |-> PREADY && PSLVERR && PRDATA == 32'd0);
+
   // Fixed answer to a CPU inside the CUT
   hidden_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
