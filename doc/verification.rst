@@ -90,12 +90,14 @@ Top-level tests
      - ``rst_ack`` late and never
    * - ``MidSessionResetTest``
      - ``rst_n`` during a load, then an APB access in the first cycle after release
+   * - ``ApbResetTest``
+     - ``rst_n`` in the setup or access phase of a write, a read and a START key, each refused with ``PSLVERR`` and zero data at the third edge after the release and followed back to back by an access that sees the reset values
    * - ``CpuInCutTest``
      - with ``CPU_IN_CUT`` set, APB answers fixed values in test mode and irq stays low
    * - ``DynamicMaskTest``
      - the sweep CUT's X cell masked through a listed slice and a solved mask seed, and the model flags the X when the seed or the list is wrong
    * - ``TopUpTest``
-     - top-up sessions with solved channel words at DIV 2, 4 and 8 and several INIT values, every care bit on ``cut_si``, ``chan_strobe`` edges, pattern period, goldens with per-pattern mask seeds
+     - top-up sessions with solved channel words at DIV 2, 4 and 8 and several INIT values, every care bit on ``cut_si``, ``chan_strobe`` edges, pattern period, goldens with per-pattern mask seeds, and at most 4 shift cycles of overhead at the default INIT on every build
    * - ``TapInstructionTest``, ``IjtagNetworkTest``
      - IDCODE after both TAP resets, BYPASS, Capture-IR, SIB open and close, data register length
    * - ``UpdateEdgeTest``
@@ -582,6 +584,14 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        rounds and stay there.
      - ``abc pdr``, multiclock
      - unbounded
+   * - ``regfile_answer``
+     - ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers
+     - A bridge request that stays high is answered by the 8th ``clk`` edge after it
+       rises. Both request ports, their addresses and data, the lock and every
+       sequencer and diagnosis input are free in every cycle, and golden prefetches come
+       at least 5 cycles apart.
+     - ``abc pdr``
+     - unbounded
 
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
@@ -664,8 +674,9 @@ The time of ``bridge_answer`` depends strongly on the machine's load. It ran int
 of 300 s on two jobs beside a layout run, so its limit is 600 s.
 ``dv/formal/run.py --faults -j 1`` caught F01 to F10 and F13 in 2 min 48 s before the
 bridge fixes, and ``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four
-bridge faults in 1 s, 7 s, 2 s and 1 s after the partial-reset fix. The whole
-``make formal-faults`` has not been run since.
+bridge faults in 1 s, 7 s, 2 s and 1 s after the partial-reset fix, and
+``dv/formal/run.py --faults F15`` caught F15 in 1 s. The whole ``make formal-faults`` has
+not been run since.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
@@ -700,8 +711,22 @@ acknowledge passes its synchronizer in round 7 + A and drops the request in roun
 the ``clk`` half is idle in round 10 + A, and the acknowledge synchronizer is clear in
 round 13 + A. The proof uses A = 8, so 21 rounds, which is at most 1.64 µs at the
 nominal clocks. Run once with other values, it passed at 13 + A rounds and failed at
-12 + A rounds for A = 1, 2, 4 and 8, so the bound is exact. Whether the register file
-always answers within 8 edges is not proved here.
+12 + A rounds for A = 1, 2, 4 and 8, so the bound is exact. ``regfile_answer`` proves
+that ``bdf_regfile`` answers within those 8 edges.
+
+``regfile_answer`` holds ``rst_n`` low in the first cycle and leaves the APB request
+port free in every cycle, which covers an APB access in the same cycle as the bridge
+request, APB golden accesses that hold the RAM, and any master behaviour. The golden
+prefetch needs one assumption, because a prefetch steals the RAM for its cycle and sends
+a golden write back to its read. Prefetches come at W0 + 2 of windows that start an
+interval, so they are at least one pattern period apart, which is 6 cycles at the
+smallest legal sizes, and the proof assumes at least 5. Run once with other values, the
+proof failed with prefetches 4 cycles apart (an answer at the 9th edge), passed with an
+answer bound of 7 edges and failed with 6, so the register file answers within 7 edges
+and 8 leaves one edge of margin. ``bridge_settle``'s register file model answers only
+while a request is high. The real register file can also finish a golden access after
+a stray request from a partly reset handshake has fallen, which delivers that answer to
+the next request, as the specification allows. This case is not part of either proof.
 
 Each property is also a concurrent assertion in a bound checker of
 ``rtl/bdf_lbist_sva.f``, so it runs in every top-level simulation:
@@ -740,6 +765,9 @@ Each property is also a concurrent assertion in a bound checker of
      - ``bdf_bridge_checker``: ``bridge_answer_own``
    * - ``bridge_settle``
      - none, because a simulation never starts the handshake from arbitrary values
+   * - ``regfile_answer``
+     - ``bdf_answer_checker``: ``bridge_answer_bounded``, and ``prefetch_spaced``, which
+       checks the proof's assumption on the prefetch spacing
 
 The checker numbers the requests as the ``tck`` half raises them, in place of the
 wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
@@ -845,6 +873,10 @@ for any of them.
      - ``bdf_jtag_bridge_clk`` holds the unused state while the request is high, as it did
        before the partial-reset fix
      - FAIL, request high and no acknowledge after 21 rounds
+   * - F15
+     - ``regfile_answer``
+     - ``bdf_regfile_golden`` never reports a golden write as done
+     - FAIL, bridge request unanswered after 8 edges
 
 Known issues
 ------------

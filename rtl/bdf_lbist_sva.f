@@ -11,6 +11,7 @@ rtl/sva/bdf_xmask_checker.sv
 rtl/sva/bdf_diag_checker.sv
 rtl/sva/bdf_gate_checker.sv
 rtl/sva/bdf_lock_checker.sv
+rtl/sva/bdf_answer_checker.sv
 rtl/sva/bdf_compactor_checker.sv
 rtl/sva/bdf_exit_checker.sv
 rtl/sva/bdf_bridge_checker.sv

@@ -44,6 +44,7 @@ PROOFS = [
     Proof("bridge_once", "bridge.sby", "once", 120),
     Proof("bridge_access", "bridge.sby", "access", 120),
     Proof("bridge_settle", "bridge.sby", "settle", 60),
+    Proof("regfile_answer", "answer.sby", "", 300),
 ]
 
 

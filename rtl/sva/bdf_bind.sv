@@ -241,6 +241,14 @@ bind bdf_regfile bdf_lock_checker u_lock_checker (
     .bridge_rsp_error(bridge_rsp_error)
 );
 
+bind bdf_regfile bdf_answer_checker u_answer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bridge_req_valid(bridge_req_valid),
+    .bridge_rsp_valid(bridge_rsp_valid),
+    .diag_golden_req(diag_golden_req)
+);
+
 bind bdf_compactor bdf_compactor_checker u_compactor_checker (
     .clk(clk),
     .rst_n(rst_n),
