@@ -1251,24 +1251,20 @@ class ResetAloneTest(JtagTest):
         dut.rst_n.value = 1
         release = current_cycle()
 
-        # The access may complete once the block takes accesses again, never earlier
+        # Expect the access refused in the first cycle after the release and never performed
         transfer = await task
         self.scoreboard.mode = "idle"
-        self.expect(transfer.complete_edge >= release + 3,
-                    f"{label}: PREADY at edge {transfer.complete_edge - 1}, rst_n released after "
-                    f"edge {release}")
-        self.expect(not transfer.pslverr and (write or transfer.prdata == 0),
+        self.expect(transfer.complete_edge == release + 3,
+                    f"{label}: PREADY at edge {transfer.complete_edge - 1}, expected edge "
+                    f"{release + 2} after rst_n released after edge {release}")
+        self.expect(transfer.pslverr and transfer.prdata == 0,
                     f"{label}: completed with PSLVERR {transfer.pslverr} and PRDATA "
-                    f"{transfer.prdata:#x}, expected the reset value 0")
-        self.scoreboard.mode = "quiet"
+                    f"{transfer.prdata:#x}, expected PSLVERR 1 and PRDATA 0")
         value = await self.regs.read(regs.TIMEOUT)
-        self.scoreboard.mode = "idle"
-        expected = (0, new & 0xFFFFFF) if write else (0,)
-        self.expect(value in expected, f"{label}: TIMEOUT reads {value:#x} after the reset, "
-                    f"expected one of {[hex(v) for v in expected]}")
-        self.mirror.apply(ApbTransfer(True, regs.TIMEOUT, value, 0xF, 0, -1), False)
+        self.expect(value == 0, f"{label}: TIMEOUT reads {value:#x} after the reset, expected "
+                    "the reset value 0")
         self.progress(f"{label}: reset at edge {reset_edge}, released after edge {release}, "
-                      f"access completed at edge {transfer.complete_edge}, TIMEOUT {value:#x}")
+                      f"access refused at edge {transfer.complete_edge}, TIMEOUT {value:#x}")
 
         # Access each port in the first cycle after the release
         await self.regs.read(regs.ID, at_edge=current_cycle() + 2)
