@@ -43,8 +43,10 @@ whose test does not exist yet says so.
    * - Top-up INIT taking whole shift periods breaks the four-shift-cycle overhead.
      - high
      - The ring steps once per ``clk`` cycle during INIT, inside the window, and the
-       window is ``max(INIT, SE_PRE + slots + max(SE_POST, DIV/2))``.
-     - ``TopUpTest`` measures the pattern period of top-up sessions at every ``DIV``.
+       window is ``max(INIT, SE_PRE + slots + max(SE_POST, DIV/2))``. The default INIT
+       is at most 4 x ``DIV`` cycles.
+     - ``TopUpTest`` measures the pattern period of top-up sessions at every ``DIV`` and
+       holds the default INIT to the overhead bound on every build.
    * - A TAP reset cannot reach the sequencer, and a reset in mid-handshake can pair a
        request with another access's answer.
      - high

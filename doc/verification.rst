@@ -670,6 +670,9 @@ priority beside a layout run, and each gave its expected result. The times were 
      - 1 s each
      - 120 s, 60 s, 60 s
 
+With ``regfile_answer`` added, ``make formal`` ran all eleven proofs in 214 s on the
+shared machine, and ``regfile_answer`` took 2 s of its 300 s limit.
+
 The time of ``bridge_answer`` depends strongly on the machine's load. It ran into a limit
 of 300 s on two jobs beside a layout run, so its limit is 600 s.
 ``dv/formal/run.py --faults -j 1`` caught F01 to F10 and F13 in 2 min 48 s before the

@@ -52,7 +52,8 @@ is known.
 - APB4 register file with the full register map, a lock that refuses every write while
   a run is busy except the 32-bit ABORT key, keyed START, sticky status with interrupt,
   a golden-signature RAM arbitrated cycle by cycle, and an option for a CPU that sits
-  inside the CUT.
+  inside the CUT. An access in flight at `rst_n` is never performed and ends with
+  `PSLVERR` in the first cycle after the release.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG instruction, whose instruction
   register, SIBs and segments update at the falling edge of `tck` in Update-IR and
   Update-DR, an IEEE 1687 network of seven SIBs that reaches every register window, and a
@@ -71,7 +72,8 @@ is known.
 - Ring-generator PRPG at any width from 16 to 64 with a generated phase shifter, seed
   table with reseeding, and low-toggle fill at hold settings 1/2, 3/4, 7/8 and 15/16.
 - Top-up sessions: the continuous-flow decompressor fills the ring from the tester
-  channels during the capture window and injects one channel word per shift period.
+  channels during the capture window and injects one channel word per shift period. The
+  default INIT takes at most four shift periods.
 - X masking by a static chain list and by a mask LFSR with its own phase shifter,
   enabled in listed X slices (and by the LFSR in top-up sessions).
 - Odd-weight space compactor, MISR at any width from 16 to 64, interval signatures,
@@ -112,7 +114,7 @@ Python 3.12 or newer, so the script uses Python 3.12.
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | 7 s |
 | `make test` | model, table, fixture, unit and top-level tests with coverage counters | 46 min (clean clone, at low priority beside a layout run) |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | not timed on its own |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 51 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 3 min 34 s |
 | `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 13 min 28 s (9 min for the rows, 4 min 30 s for the proofs) |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
@@ -133,7 +135,9 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Stuck-at coverage with 422 top-up patterns added, all faults | at least 97% | 97.41% | `make faults` |
 | Top-up patterns run through the RTL from `chan_in`, sample of 6 | signatures equal to the model | every signature, care bit and unload bit equal | `make faults` |
 | Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
+| Top-up encoding on the small build (32 chains of 256 cells, 2 channels), default INIT at DIV 2 (8 cycles), first seed solve, 1,000 cubes of 400 care bits | none | 92.8% (928 of 1,000) | `make encoding ENCODING_OPTIONS="--build small"` |
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
+| Pattern overhead in top-up sessions at the default INIT, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 4.00 / 4.00 / 2.00 (INIT 8 / 16 / 16) | `make test` (`dv/top`, `TopUpTest`) |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
 | Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 49.0% / 26.3% / 14.4% / 8.3% / 4.9% | `make toggle` |
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
@@ -141,12 +145,14 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (306 of 306) / 99.5% (394 of 396) | `make coverage` |
 | Cover points of the test plan | every point hit | 91 of 91 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 10 of 10 pass | `make formal` |
+| Formal proofs at small sizes | every proof passes | 11 of 11 pass | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
+| Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
 | Mutants, 30 one-line faults | killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent by eqy, M17 waived | `make mutants` |
-| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +5.15 ns / +5.31 ns | `make synth` |
+| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +4.90 ns / +5.31 ns | `make synth` |
+| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.91 ns / +11.98 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.82 ns / +12.31 ns | `make synth SYNTH_BUILD=small` |
-| Standard cells after synthesis, large / small build | none | 140,710 (and one SRAM macro) / 43,798 | `make synth` |
+| Standard cells after synthesis, large / small build | none | 136,137 (and one SRAM macro) / 43,798 | `make synth` |
 | Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (10 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build routed whole, every net routed, router DRC violations | 0 | 39,919 cells on a 1,342 x 1,342 um die, every net routed, 0 violations | `make pnr` |
@@ -158,9 +164,9 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 The coverage headline runs three domains with three aligned capture pulses, every test
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.61% of
 the cells). `dv/targets/README.rst` gives the other capture programs and session splits
-that were measured, all of which gave lower transition coverage. The large-build
-synthesis figures were measured before the bridge reset change, which adds a few flops
-to the bridge.
+that were measured, all of which gave lower transition coverage. The small-build
+synthesis figures were measured before the default INIT limit and the APB reset rule
+were added, which add a few gates.
 
 ## Known issues
 
@@ -172,12 +178,11 @@ to the bridge.
   an expected failure.
 - At low-toggle hold 1/2 the mean toggle is 26.3%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
-- In top-up sessions of the small build (2 channels, 32-bit ring) the default INIT of
-  16 cycles makes the capture window 16 cycles, so the pattern overhead at DIV 2 is 8
-  shift cycles, over the 4-cycle figure. An INIT of 8 meets the overhead, but the
-  small build's first-solve encoding then drops from 99.7% to 92.8%
-  (`make encoding ENCODING_OPTIONS="--build small --init 8"`), because until slice 8
-  the ring holds only 16 + 2t channel bits. The reference configuration meets both.
+- In top-up sessions of the small build at DIV 2 the default INIT is 8 cycles, which
+  meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
+  until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives
+  99.7% at 8 shift cycles of overhead. The 95% figure is set for the reference
+  configuration only, which meets both.
 - Top-up generation leaves 248 cubes that do not encode and 1,011 aborted faults.
   "Untestable" in the `make faults` report means untestable in one capture frame with
   every test point on. 13 of the 16 control points of the reference CUT have almost no
@@ -191,7 +196,8 @@ to the bridge.
   again with the current `syn/bdf_lbist.sdc`, which gave the figures above.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
-  confirm. They have not been timed on the large build.
+  confirm. The whole large build is timed against them only before placement
+  (`make synth`), and after routing only at reduced sizes.
 - Equivalence of the synthesized netlist with the RTL has not been checked.
 - The four-state MISR check runs only in Icarus, on the reference CUT, and without the
   bound checkers, because Icarus has no concurrent assertions.
@@ -200,9 +206,12 @@ to the bridge.
   If that rule is broken, the access in flight may be performed twice, or dropped with
   the answer of an earlier access. The handshake never hangs and returns to idle within
   21 rounds (`bridge_settle`).
-- `bridge_settle` assumes the register file answers a bridge access within 8 clk edges.
-  That bound is not proved for `bdf_regfile`. The property has no bound SVA checker,
-  because a simulation never starts the handshake from arbitrary flop values.
+- `bridge_settle` has no bound SVA checker, because a simulation never starts the
+  handshake from arbitrary flop values. The register file answer that it assumes is
+  proved by `regfile_answer`, which in turn assumes golden prefetches at least 5 cycles
+  apart (`prefetch_spaced` checks that in simulation). Neither proof covers a golden
+  access that the register file finishes after a stray request from a partly reset
+  handshake has fallen.
 - The formal wrappers repeat parts of the top-level port connections, because each
   connects a different subset of units with its own tie-offs.
 - The `bridge_answer` proof gives each request four free data bits, not a full word,
@@ -214,9 +223,6 @@ to the bridge.
   liveness (no request lost) is not proved.
 - M17 is equivalent by argument only and waived, because its eqy proof does not finish
   within 600 s.
-- The specification does not say how an APB access whose access phase spans `rst_n`
-  ends. In simulation it completes at the fourth edge after the release, and a write in
-  flight is then performed.
 - Raw bits from X cells are not compared in the re-run tests, because Verilator drives
   the X sources with random values. An abort during a re-run's capture window is tested
   in the sequencer unit bench only, and the re-run's `cut_si` comparison with the
