@@ -256,7 +256,7 @@ follows.
      - During a bridge access
      - During a run
    * - ``rst_n``, ``trst_n`` high
-     - ``ResetAloneTest``: ``PREADY``, ``PSLVERR``, ``PRDATA`` and the CUT-side outputs low while ``rst_n`` is low, no completion before the block accepts accesses again, read data the reset value
+     - ``ResetAloneTest``: ``PREADY``, ``PSLVERR``, ``PRDATA`` and the CUT-side outputs low while ``rst_n`` is low, the access refused at the third edge after the release, then the reset value read back; ``ApbResetTest``: the same for a write, a read and a START key in their setup or access phase, each followed back to back by another access
      - ``BridgeResetTest``: busy while ``rst_n`` is low, then status error
      - ``ResetAloneTest`` (top-up run, ``chan_strobe`` low and ``cut_clk`` following ``clk`` while an IDCODE scan runs), ``MidSessionResetTest``
    * - ``trst_n``, ``rst_n`` high
@@ -268,10 +268,9 @@ follows.
      - ``ResetAloneTest``: after Update-DR of a read and a write, the segment captures idle with zero fields, the next request gets its own answer
      - ``TapStartTest``
 
-The specification does not say how an APB access whose access phase spans ``rst_n``
-ends. ``ResetAloneTest`` checks only that it does not complete before the block accepts
-accesses again and that a read returns the reset value. In the run it completes at the
-fourth edge after the release, and a write in flight is performed then.
+The scoreboard checks every APB access during which ``rst_n`` fell against the rule of
+the specification: ``PSLVERR`` high and ``PRDATA`` zero at the third edge after ``rst_n``
+rises, and no effect on the registers that later reads could show.
 
 Random initial state
 ====================
