@@ -1,7 +1,7 @@
 // Reference CUT chirp sequencer
 
 module bdf_cut_chirp_seq #(
-    parameter integer STATE_WIDTH = 995
+    parameter integer STATE_WIDTH = 1002
 ) (
     input  wire [STATE_WIDTH-1:0] chirp_state_q,
     output wire [STATE_WIDTH-1:0] chirp_state_d,
@@ -28,6 +28,15 @@ module bdf_cut_chirp_seq #(
   localparam [2:0] ST_FLYBACK = 3'd4;
   localparam [2:0] ST_FRAME = 3'd5;
   localparam [2:0] ST_FAULT = 3'd6;
+
+  // Hold enable control points
+  localparam integer LOAD_START = 0;
+  localparam integer LOAD_STEP = 1;
+  localparam integer LOAD_LENGTH = 2;
+  localparam integer LOAD_IDLE = 3;
+  localparam integer LOAD_REGISTERS = 4;
+  localparam integer LOAD_CRC = 5;
+  localparam integer LOAD_PHASE = 6;
 
   localparam [23:0] WD_LIMIT = 24'hC35000;
   localparam [31:0] WD_KEY = 32'h5A5AC3C3;
@@ -56,6 +65,7 @@ module bdf_cut_chirp_seq #(
   wire [                 15:0] crc_q;
   wire [                  7:0] status_q;
   wire [                  3:0] cp_q;
+  wire [CHIRP_LOAD_POINTS-1:0] load_cp_q;
   // Observe cells are read only through the scan chains
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                  2:0] obs_q;
@@ -85,12 +95,13 @@ module bdf_cut_chirp_seq #(
   reg  [                 15:0] crc_d;
   reg  [                  7:0] status_d;
   wire [                  3:0] cp_d;
+  wire [CHIRP_LOAD_POINTS-1:0] load_cp_d;
   wire [                  2:0] obs_d;
   wire                         pll_lock_d;
 
   // The PLL lock flag is the last cell of the domain, so its X lands at
   // the tail of a chain.
-  assign {pll_lock_q, obs_q, cp_q, status_q, crc_q, watchdog_q, tx_phase_q, phase_q, freq_q,
+  assign {pll_lock_q, obs_q, cp_q, load_cp_q, status_q, crc_q, watchdog_q, tx_phase_q, phase_q, freq_q,
           frame_count_q, chirp_count_q, gap_count_q, ramp_count_q, lock_ref_q, tx_step_q,
           freq_limit_q, frame_target_q, chirps_q, prof_idle_q, prof_len_q, prof_step_q,
           prof_start_q, profile_sel_q, enable_q, fsm_q} = chirp_state_q;
@@ -99,6 +110,7 @@ module bdf_cut_chirp_seq #(
     pll_lock_d,
     obs_d,
     cp_d,
+    load_cp_d,
     status_d,
     crc_d,
     watchdog_d,
@@ -145,29 +157,32 @@ module bdf_cut_chirp_seq #(
   wire [11:0] sel_idle = prof_idle_q[profile_sel_q*12+:12];
 
   // Gate the control points
-  wire [ 3:0] cp_force = tp_ctrl_en & cp_q;
+  wire [3:0] cp_force = tp_ctrl_en & cp_q;
+
+  // Share the enables among the hold enable points, point k on enable k mod 4
+  wire [CHIRP_LOAD_POINTS-1:0] load_force = load_cp_q & {tp_ctrl_en[2:0], tp_ctrl_en};
 
   // Decode configuration writes
-  wire        cfg_chirp = cfg_wr_en & (cfg_wr_addr[7:6] == CFG_PAGE_CHIRP);
-  wire        cfg_profile = cfg_chirp & ~cfg_wr_addr[5];
-  wire        cfg_register = cfg_chirp & cfg_wr_addr[5] & (cfg_wr_addr[4:3] == 2'b00);
-  wire        cfg_kick = cfg_register & (cfg_wr_addr[2:0] == CFG_CHIRP_KICK);
-  wire        cfg_clear = cfg_register & (cfg_wr_addr[2:0] == CFG_CHIRP_CLEAR);
+  wire cfg_chirp = cfg_wr_en & (cfg_wr_addr[7:6] == CFG_PAGE_CHIRP);
+  wire cfg_profile = cfg_chirp & ~cfg_wr_addr[5];
+  wire cfg_register = cfg_chirp & cfg_wr_addr[5] & (cfg_wr_addr[4:3] == 2'b00);
+  wire cfg_kick = cfg_register & (cfg_wr_addr[2:0] == CFG_CHIRP_KICK);
+  wire cfg_clear = cfg_register & (cfg_wr_addr[2:0] == CFG_CHIRP_CLEAR);
 
   // Compare counters and keys
-  wire        ramp_done = (ramp_count_q == sel_len) | cp_force[1];
-  wire        gap_done = (gap_count_q == sel_idle);
-  wire        freq_over = (freq_q > freq_limit_q);
-  wire        lock_match = (freq_q[31:12] == lock_ref_q) | cp_force[2];
-  wire        wd_hit = (watchdog_q == WD_LIMIT) | cp_force[0];
-  wire        wd_kick = (cfg_kick & (cfg_wr_data == WD_KEY)) | cp_force[3];
-  wire        last_chirp = (chirp_count_q == chirps_q);
-  wire        last_frame = (frame_count_q == frame_target_q);
+  wire ramp_done = (ramp_count_q == sel_len) | cp_force[1];
+  wire gap_done = (gap_count_q == sel_idle);
+  wire freq_over = (freq_q > freq_limit_q);
+  wire lock_match = (freq_q[31:12] == lock_ref_q) | cp_force[2];
+  wire wd_hit = (watchdog_q == WD_LIMIT) | cp_force[0];
+  wire wd_kick = (cfg_kick & (cfg_wr_data == WD_KEY)) | cp_force[3];
+  wire last_chirp = (chirp_count_q == chirps_q);
+  wire last_frame = (frame_count_q == frame_target_q);
 
   // Analog inputs are unknown in test, so lock is forced and the ramp
   // comparator is blocked.
-  wire        pll_locked = test_mode | pll_lock_q;
-  wire        ramp_overflow = chirp_analog_x[1] & ~test_mode;
+  wire pll_locked = test_mode | pll_lock_q;
+  wire ramp_overflow = chirp_analog_x[1] & ~test_mode;
 
   // Write configuration registers
   always @(*) begin
@@ -202,6 +217,28 @@ module bdf_cut_chirp_seq #(
         CFG_CHIRP_LOCK_REF: lock_ref_d = cfg_wr_data[19:0];
         default: ;
       endcase
+    end
+
+    // Force the hold enables of every profile and register
+    if (load_force[LOAD_START]) begin
+      prof_start_d = {CHIRP_PROFILES{cfg_wr_data}};
+    end
+    if (load_force[LOAD_STEP]) begin
+      prof_step_d = {CHIRP_PROFILES{cfg_wr_data[23:0]}};
+    end
+    if (load_force[LOAD_LENGTH]) begin
+      prof_len_d = {CHIRP_PROFILES{cfg_wr_data[15:0]}};
+    end
+    if (load_force[LOAD_IDLE]) begin
+      prof_idle_d = {CHIRP_PROFILES{cfg_wr_data[11:0]}};
+    end
+    if (load_force[LOAD_REGISTERS]) begin
+      {profile_sel_d, enable_d} = cfg_wr_data[3:0];
+      chirps_d                  = cfg_wr_data[9:0];
+      frame_target_d            = cfg_wr_data[15:0];
+      freq_limit_d              = cfg_wr_data;
+      tx_step_d                 = cfg_wr_data;
+      lock_ref_d                = cfg_wr_data[19:0];
     end
 
     if (fsm_q == ST_FRAME && last_frame) begin
@@ -277,6 +314,18 @@ module bdf_cut_chirp_seq #(
       default: fsm_d = ST_IDLE;
     endcase
 
+    // Force the ramp and flyback accumulators
+    if (load_force[LOAD_PHASE]) begin
+      ramp_count_d = ramp_count_q + 16'd1;
+      phase_d = phase_q + freq_q;
+      tx_phase_d = {
+        tx_phase_q[31:24] + tx_step_q[31:24],
+        tx_phase_q[23:16] + tx_step_q[23:16],
+        tx_phase_q[15:8] + tx_step_q[15:8],
+        tx_phase_q[7:0] + tx_step_q[7:0]
+      };
+    end
+
     if (wd_hit) begin
       fsm_d = ST_FAULT;
     end else if (!enable_q && fsm_q != ST_FAULT) begin
@@ -287,7 +336,7 @@ module bdf_cut_chirp_seq #(
   // Update watchdog, CRC and status
   always @(*) begin
     watchdog_d = (wd_kick || fsm_q == ST_IDLE) ? 24'd0 : watchdog_q + 24'd1;
-    crc_d = cfg_chirp ? crc16_word(crc_q, cfg_wr_data) : crc_q;
+    crc_d = (cfg_chirp || load_force[LOAD_CRC]) ? crc16_word(crc_q, cfg_wr_data) : crc_q;
     status_d = status_q | {
       ramp_overflow,
       lock_match,
@@ -305,6 +354,7 @@ module bdf_cut_chirp_seq #(
 
   // Load the test point cells
   assign cp_d = cp_q;
+  assign load_cp_d = load_cp_q;
   assign obs_d = tp_obs_en & {
     ^(gap_count_q ^ sel_idle), ^(freq_q[31:12] ^ lock_ref_q), ^(ramp_count_q ^ sel_len)
   };

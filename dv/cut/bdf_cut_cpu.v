@@ -1,7 +1,7 @@
 // Reference CUT safety CPU
 
 module bdf_cut_cpu #(
-    parameter integer STATE_WIDTH = 1266
+    parameter integer STATE_WIDTH = 1281
 ) (
     input  wire [STATE_WIDTH-1:0] cpu_state_q,
     output wire [STATE_WIDTH-1:0] cpu_state_d,
@@ -50,56 +50,68 @@ module bdf_cut_cpu #(
   localparam [5:0] OP_RETI = 6'h13;
   localparam [5:0] OP_HALT = 6'h3f;
 
+  // Hold enable control points, register file groups first
+  localparam integer REG_GROUPS = 8;
+  localparam integer LOAD_FLAGS = 8;
+  localparam integer LOAD_TIMER_CMP = 9;
+  localparam integer LOAD_IRQ_EN = 10;
+  localparam integer LOAD_SAFETY = 11;
+  localparam integer LOAD_RDATA = 12;
+  localparam integer LOAD_UNLOCK = 13;
+  localparam integer LOAD_CRC = 14;
+
   localparam [11:0] IRQ_VECTOR = 12'h010;
   localparam [31:0] UNLOCK_KEY = 32'hC0DE5AFE;
 
   // State fields
-  wire [     11:0] pc_q;
-  wire [     31:0] ir_q;
-  wire [      1:0] stage_q;
-  wire [32*32-1:0] regs_q;
-  wire [      3:0] flags_q;
-  wire [     31:0] timer_q;
-  wire [     31:0] timer_cmp_q;
-  wire [      7:0] irq_pend_q;
-  wire [      7:0] irq_en_q;
-  wire [     11:0] epc_q;
-  wire             irq_active_q;
-  wire [     31:0] crc_q;
-  wire             unlock_q;
-  wire [     15:0] safety_q;
-  wire [     31:0] rdata_q;
-  wire [      7:0] cp_q;
+  wire [               11:0] pc_q;
+  wire [               31:0] ir_q;
+  wire [                1:0] stage_q;
+  wire [          32*32-1:0] regs_q;
+  wire [                3:0] flags_q;
+  wire [               31:0] timer_q;
+  wire [               31:0] timer_cmp_q;
+  wire [                7:0] irq_pend_q;
+  wire [                7:0] irq_en_q;
+  wire [               11:0] epc_q;
+  wire                       irq_active_q;
+  wire [               31:0] crc_q;
+  wire                       unlock_q;
+  wire [               15:0] safety_q;
+  wire [               31:0] rdata_q;
+  wire [                7:0] cp_q;
+  wire [CPU_LOAD_POINTS-1:0] load_cp_q;
   // Observe cells are read only through the scan chains
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      4:0] obs_q;
+  wire [                4:0] obs_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      3:0] ram_q;
-  wire             ram_par_q;
+  wire [                3:0] ram_q;
+  wire                       ram_par_q;
 
-  reg  [     11:0] pc_d;
-  reg  [     31:0] ir_d;
-  reg  [      1:0] stage_d;
-  reg  [32*32-1:0] regs_d;
-  reg  [      3:0] flags_d;
-  reg  [     31:0] timer_d;
-  reg  [     31:0] timer_cmp_d;
-  reg  [      7:0] irq_pend_d;
-  reg  [      7:0] irq_en_d;
-  reg  [     11:0] epc_d;
-  reg              irq_active_d;
-  reg  [     31:0] crc_d;
-  reg              unlock_d;
-  reg  [     15:0] safety_d;
-  reg  [     31:0] rdata_d;
-  wire [      7:0] cp_d;
-  wire [      4:0] obs_d;
-  wire [      3:0] ram_d;
-  wire             ram_par_d;
+  reg  [               11:0] pc_d;
+  reg  [               31:0] ir_d;
+  reg  [                1:0] stage_d;
+  reg  [          32*32-1:0] regs_d;
+  reg  [                3:0] flags_d;
+  reg  [               31:0] timer_d;
+  reg  [               31:0] timer_cmp_d;
+  reg  [                7:0] irq_pend_d;
+  reg  [                7:0] irq_en_d;
+  reg  [               11:0] epc_d;
+  reg                        irq_active_d;
+  reg  [               31:0] crc_d;
+  reg                        unlock_d;
+  reg  [               15:0] safety_d;
+  reg  [               31:0] rdata_d;
+  wire [                7:0] cp_d;
+  wire [CPU_LOAD_POINTS-1:0] load_cp_d;
+  wire [                4:0] obs_d;
+  wire [                3:0] ram_d;
+  wire                       ram_par_d;
 
   // The RAM read register is the last part of the domain, so its X lands
   // at the tail of a chain.
-  assign {ram_par_q, ram_q, obs_q, cp_q, rdata_q, safety_q, unlock_q, crc_q, irq_active_q, epc_q,
+  assign {ram_par_q, ram_q, obs_q, cp_q, load_cp_q, rdata_q, safety_q, unlock_q, crc_q, irq_active_q, epc_q,
           irq_en_q, irq_pend_q, timer_cmp_q, timer_q, flags_q, regs_q, stage_q, ir_q,
           pc_q} = cpu_state_q;
 
@@ -108,6 +120,7 @@ module bdf_cut_cpu #(
     ram_d,
     obs_d,
     cp_d,
+    load_cp_d,
     rdata_d,
     safety_d,
     unlock_d,
@@ -178,24 +191,27 @@ module bdf_cut_cpu #(
   endfunction
 
   // Decode the instruction
-  wire [ 5:0] opcode = ir_q[31:26];
-  wire [ 4:0] rd = ir_q[25:21];
-  wire [ 4:0] rs1 = ir_q[20:16];
-  wire [ 4:0] rs2 = ir_q[15:11];
-  wire [15:0] imm = ir_q[15:0];
-  wire [31:0] imm_sext = {{16{imm[15]}}, imm};
-  wire        exec = (stage_q == STAGE_EXEC);
-  wire [ 7:0] cp_force = tp_ctrl_en & cp_q;
+  wire [                5:0] opcode = ir_q[31:26];
+  wire [                4:0] rd = ir_q[25:21];
+  wire [                4:0] rs1 = ir_q[20:16];
+  wire [                4:0] rs2 = ir_q[15:11];
+  wire [               15:0] imm = ir_q[15:0];
+  wire [               31:0] imm_sext = {{16{imm[15]}}, imm};
+  wire                       exec = (stage_q == STAGE_EXEC);
+  wire [                7:0] cp_force = tp_ctrl_en & cp_q;
+
+  // Share the enables among the hold enable points, point k on enable k mod 8
+  wire [CPU_LOAD_POINTS-1:0] load_force = load_cp_q & {tp_ctrl_en[6:0], tp_ctrl_en};
 
   // Read the register file
-  wire [31:0] rd_val = regs_q[rd*32+:32];
-  wire [31:0] rs1_val = regs_q[rs1*32+:32];
-  wire [31:0] rs2_val = regs_q[rs2*32+:32];
+  wire [               31:0] rd_val = regs_q[rd*32+:32];
+  wire [               31:0] rs1_val = regs_q[rs1*32+:32];
+  wire [               31:0] rs2_val = regs_q[rs2*32+:32];
 
   // Select ALU operands
-  reg  [31:0] alu_b;
-  reg  [ 3:0] alu_op;
-  reg         alu_write;
+  reg  [               31:0] alu_b;
+  reg  [                3:0] alu_op;
+  reg                        alu_write;
   always @(*) begin
     alu_b     = imm_sext;
     alu_op    = ALU_ADD;
@@ -359,17 +375,40 @@ module bdf_cut_cpu #(
       end
     endcase
 
+    // Force the hold enables
+    if (load_force[LOAD_FLAGS]) begin
+      flags_d = {alu_result == 32'd0, alu_result[31], alu_carry, alu_overflow};
+    end
+    if (load_force[LOAD_SAFETY]) begin
+      safety_d = rs1_val[15:0];
+    end
+    if (load_force[LOAD_RDATA]) begin
+      rdata_d = periph_read;
+    end
+    if (load_force[LOAD_UNLOCK]) begin
+      unlock_d = key_match;
+    end
+    if (load_force[LOAD_CRC]) begin
+      crc_d = crc_next;
+    end
+
     // Fold in the XOR observe points
     pc_d[0]    = pc_d[0] ^ (tp_obs_en[7] & (^(irq_pend_q & irq_en_q)));
     flags_d[0] = flags_d[0] ^ (tp_obs_en[6] & (^periph_read));
     crc_d[0]   = crc_d[0] ^ (tp_obs_en[8] & (^mem_addr[7:0]));
   end
 
-  // Write the register file, or force a write
+  // Write the register file, or force writes
+  integer reg_index;
   always @(*) begin
     regs_d = regs_q;
     if (reg_write || cp_force[6]) begin
       regs_d[reg_addr*32+:32] = reg_data;
+    end
+    for (reg_index = 0; reg_index < 32; reg_index = reg_index + 1) begin
+      if (load_force[reg_index%REG_GROUPS]) begin
+        regs_d[reg_index*32+:32] = reg_data;
+      end
     end
   end
 
@@ -389,10 +428,17 @@ module bdf_cut_cpu #(
         default: ;
       endcase
     end
+    if (load_force[LOAD_TIMER_CMP]) begin
+      timer_cmp_d = rd_val;
+    end
+    if (load_force[LOAD_IRQ_EN]) begin
+      irq_en_d = rd_val[7:0];
+    end
   end
 
   // Load test point cells and RAM read data
   assign cp_d = cp_q;
+  assign load_cp_d = load_cp_q;
   assign obs_d = tp_obs_en[4:0] & {
     ^crc_next,
     alu_observe,

@@ -1,7 +1,7 @@
 // Reference CUT decimation block
 
 module bdf_cut_decim #(
-    parameter integer STATE_WIDTH = 2609
+    parameter integer STATE_WIDTH = 2622
 ) (
     input  wire [STATE_WIDTH-1:0] decim_state_q,
     output wire [STATE_WIDTH-1:0] decim_state_d,
@@ -29,6 +29,12 @@ module bdf_cut_decim #(
 
   localparam [47:0] LOOP_MASK = 48'h9A3_5C6_E71_000;
 
+  // Hold enable control points, three per channel and one common
+  localparam integer LOAD_COEF = 0;
+  localparam integer LOAD_SETTING = 1;
+  localparam integer LOAD_SAMPLE = 2;
+  localparam integer LOAD_COMMON = RX_CHANNELS * RX_LOAD_POINTS;
+
   // Unpack the common state
   wire [RX_CTRL_STATE_WIDTH-1:0] ctrl_q = decim_state_q[STATE_WIDTH-1-:RX_CTRL_STATE_WIDTH];
   wire [                    3:0] chan_en_q;
@@ -38,6 +44,7 @@ module bdf_cut_decim #(
   wire [                   15:0] sample_count_q;
   wire                           irq_q;
   wire [                    3:0] cp_q;
+  wire [  DECIM_LOAD_POINTS-1:0] load_cp_q;
   // Observe cells are read only through the scan chains
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                    3:0] obs_q;
@@ -51,22 +58,29 @@ module bdf_cut_decim #(
   reg  [                   15:0] sample_count_d;
   reg                            irq_d;
   wire [                    3:0] cp_d;
+  wire [  DECIM_LOAD_POINTS-1:0] load_cp_d;
   wire [                    3:0] obs_d;
   wire [                    1:0] ovr_d;
 
   // The overrange flags are the last cells of the domain, so their X
   // lands at the tail of a chain.
-  assign {ovr_q, obs_q, cp_q, irq_q, sample_count_q, out_valid_q, out_buf_q, mode_q, chan_en_q} =
+  assign {ovr_q, obs_q, cp_q, load_cp_q, irq_q, sample_count_q, out_valid_q, out_buf_q, mode_q, chan_en_q} =
       ctrl_q;
 
   // Select the ADC source
-  wire [ 3:0] rx_fir_valid;
-  wire [ 3:0] rx_detect;
-  wire [ 3:0] rx_observe;
+  wire [3:0] rx_fir_valid;
+  wire [3:0] rx_detect;
+  wire [3:0] rx_observe;
   wire [63:0] rx_fir_out;
-  wire        adc_loopback = test_mode | mode_q[0];
+  wire adc_loopback = test_mode | mode_q[0];
   wire [11:0] adc_analog = {decim_analog_x[7:4], decim_analog_x[3:0], decim_analog_x[7:4]};
-  wire [ 3:0] cp_force = tp_ctrl_en & cp_q;
+  wire [3:0] cp_force = tp_ctrl_en & cp_q;
+
+  // Gate the hold enable points, coefficients on enable 5, settings on 6,
+  // samples on 7 and the common register on 4
+  wire [DECIM_LOAD_POINTS-1:0] load_force = load_cp_q & {
+    tp_ctrl_en[0], {RX_CHANNELS{tp_ctrl_en[3:1]}}
+  };
 
   // Build the receive channels
   genvar channel;
@@ -90,6 +104,9 @@ module bdf_cut_decim #(
           .rx_cfg_force(cp_force[0]),
           .rx_strobe_force(cp_force[1]),
           .rx_last_force(cp_force[3]),
+          .rx_coef_force(load_force[channel*RX_LOAD_POINTS+LOAD_COEF]),
+          .rx_setting_force(load_force[channel*RX_LOAD_POINTS+LOAD_SETTING]),
+          .rx_sample_force(load_force[channel*RX_LOAD_POINTS+LOAD_SAMPLE]),
           .rx_fir_out  (rx_fir_out[channel*16+:16]),
           .rx_fir_valid(rx_fir_valid[channel]),
           .rx_detect   (rx_detect[channel]),
@@ -108,7 +125,7 @@ module bdf_cut_decim #(
   always @(*) begin
     chan_en_d = chan_en_q;
     mode_d    = mode_q;
-    if (cfg_common) begin
+    if (cfg_common || load_force[LOAD_COMMON]) begin
       {mode_d, chan_en_d} = cfg_wr_data[5:0];
     end
 
@@ -128,11 +145,12 @@ module bdf_cut_decim #(
   end
 
   assign cp_d = cp_q;
+  assign load_cp_d = load_cp_q;
   assign obs_d = tp_obs_en & rx_observe;
   assign ovr_d = decim_analog_x[3:2];
 
   assign decim_state_d[STATE_WIDTH-1-:RX_CTRL_STATE_WIDTH] = {
-    ovr_d, obs_d, cp_d, irq_d, sample_count_d, out_valid_d, out_buf_d, mode_d, chan_en_d
+    ovr_d, obs_d, cp_d, load_cp_d, irq_d, sample_count_d, out_valid_d, out_buf_d, mode_d, chan_en_d
   };
 
   // Drive the CPU side

@@ -18,6 +18,9 @@ module bdf_cut_rx_chain #(
     input  wire                   rx_cfg_force,
     input  wire                   rx_strobe_force,
     input  wire                   rx_last_force,
+    input  wire                   rx_coef_force,
+    input  wire                   rx_setting_force,
+    input  wire                   rx_sample_force,
     output wire [           15:0] rx_fir_out,
     output wire                   rx_fir_valid,
     output wire                   rx_detect,
@@ -153,11 +156,21 @@ module bdf_cut_rx_chain #(
         endcase
       end
     end
+
+    // Force the hold enables of every coefficient and setting
+    if (rx_coef_force) begin
+      coef_d = {TAPS{cfg_wr_data[9:0]}};
+    end
+    if (rx_setting_force) begin
+      dc_offset_d = cfg_wr_data[11:0];
+      gain_d      = cfg_wr_data[2:0];
+      threshold_d = cfg_wr_data[15:0];
+    end
   end
 
   // Integrate, decimate and shift taps
   always @(*) begin
-    adc_d         = rx_sample_en ? rx_adc_data : adc_q;
+    adc_d         = (rx_sample_en || rx_sample_force) ? rx_adc_data : adc_q;
     integ_d       = integ_q;
     decim_count_d = decim_count_q;
     comb_dly_d    = comb_dly_q;

@@ -15,11 +15,17 @@ localparam integer CHIRP_PROFILES = 8;
 localparam integer RX_CHANNELS = 4;
 localparam integer RX_TAPS = 12;
 
+// Control points on hold enables, each with its own control cell
+localparam integer CHIRP_LOAD_POINTS = 7;
+localparam integer RX_LOAD_POINTS = 3;
+localparam integer DECIM_LOAD_POINTS = RX_CHANNELS * RX_LOAD_POINTS + 1;
+localparam integer CPU_LOAD_POINTS = 15;
+
 // State widths per block
-localparam integer CHIRP_STATE_WIDTH = 995;
+localparam integer CHIRP_STATE_WIDTH = 1002;
 localparam integer RX_STATE_WIDTH = 627;
-localparam integer RX_CTRL_STATE_WIDTH = 101;
-localparam integer CPU_STATE_WIDTH = 1266;
+localparam integer RX_CTRL_STATE_WIDTH = 114;
+localparam integer CPU_STATE_WIDTH = 1281;
 
 localparam integer DECIM_STATE_WIDTH = RX_CHANNELS * RX_STATE_WIDTH + RX_CTRL_STATE_WIDTH;
 localparam integer REF_DOMAIN0_BASE = 0;
@@ -34,12 +40,12 @@ localparam integer REF_NUM_CELLS = REF_DOMAIN2_BASE + CPU_STATE_WIDTH;
 localparam [REF_NUM_CHAINS*REF_LEN_WIDTH-1:0] REF_CHAIN_LEN = {
   8'd63, 8'd62, 8'd66, 8'd63, 8'd60, 8'd69, 8'd61, 8'd64,
   8'd62, 8'd67, 8'd60, 8'd65, 8'd63, 8'd64, 8'd61, 8'd66,
-  8'd62, 8'd64, 8'd64, 8'd60, 8'd76, 8'd79, 8'd71, 8'd90,
+  8'd62, 8'd64, 8'd64, 8'd75, 8'd76, 8'd79, 8'd71, 8'd90,
   8'd60, 8'd73, 8'd84, 8'd68, 8'd77, 8'd70, 8'd86, 8'd60,
   8'd80, 8'd72, 8'd60, 8'd92, 8'd76, 8'd70, 8'd82, 8'd60,
   8'd88, 8'd74, 8'd68, 8'd78, 8'd96, 8'd60, 8'd70, 8'd84,
-  8'd75, 8'd90, 8'd60, 8'd80, 8'd72, 8'd128, 8'd90, 8'd90,
-  8'd97, 8'd92, 8'd100, 8'd88, 8'd110, 8'd96, 8'd104, 8'd128
+  8'd75, 8'd90, 8'd60, 8'd80, 8'd85, 8'd128, 8'd90, 8'd90,
+  8'd97, 8'd92, 8'd100, 8'd88, 8'd110, 8'd96, 8'd111, 8'd128
 };
 // verilog_format: on
 
