@@ -489,7 +489,8 @@ def test_ref_fault_coverage_smoke(ref_sim):
 def test_ref_test_points_take_effect(ref_sim):
     fault_sim = ref_sim.fault_sim()
     rng = np.random.default_rng(33)
-    patterns = 1024
+    # The low key byte match fires in one load of 256, so 1,024 loads can miss it
+    patterns = 4096
     loads = rng.integers(0, 2, size=(patterns, ref_sim.num_cells), dtype=np.uint8)
     nbytes = patterns // 8
     state = cut_sim._pack_planes(loads[:, ref_sim.flop_cell].T.astype(bool),
