@@ -9,6 +9,8 @@ from dv.model import cut_sim
 from dv.targets import reference as ref
 
 PATTERNS = 8192
+HOLD_LOADS = 1024
+HOLD_LIMIT = 0.02
 MODULES = {0: "chirp sequencer", 1: "decimation", 2: "CPU"}
 
 
@@ -97,6 +99,19 @@ def nearest_cells(fault_sim):
     return cell[fault_sim.sites]
 
 
+def holding_cells(sim, tp_ctrl, tp_obs):
+    """Cells that change in fewer than HOLD_LIMIT of the first capture pulses of random loads.
+
+    Every loaded domain is pulsed once. X cells and the test point cells, which keep
+    their value by design, are counted as holding.
+    """
+    rng = np.random.default_rng(7)
+    loads = rng.integers(0, 2, size=(HOLD_LOADS, sim.num_cells), dtype=np.uint8)
+    captured = sim.capture(loads, [(0, 1, 2)], tp_ctrl, tp_obs)
+    changed = ((captured != loads) & (captured != cut_sim.X)).mean(axis=0)
+    return changed < HOLD_LIMIT
+
+
 def analyse():
     started = time.time()
     reference = ref.Reference(batch=256, tag="testability")
@@ -123,9 +138,18 @@ def analyse():
         log(f"tp_{kind}_en[{index}] alone: {points[-1][2]} resistant faults resolved, "
             f"{points[-1][3]} made resistant")
 
+    # Registers that keep their load through a capture pulse
+    chains = np.repeat(np.arange(len(model.chain_lengths)), model.chain_lengths)
+    cell_module = np.asarray(model.chain_domains)[chains]
+    holding = {}
+    for name, (tp_ctrl, tp_obs) in ref.TEST_POINTS.items():
+        held = holding_cells(reference.cut.sim, tp_ctrl, tp_obs)
+        holding[name] = [int(held[cell_module == domain].sum()) for domain in MODULES]
+        log(f"cells holding in {1 - HOLD_LIMIT:.0%} of first capture pulses, test points "
+            f"{name}: {int(held.sum())} of {model.num_cells}")
+
     # Where the faults left with every point on are observed
     cells = nearest_cells(fault_sim)
-    chains = np.repeat(np.arange(len(model.chain_lengths)), model.chain_lengths)
     left = on.any(axis=1)
     groups = {}
     for cell in cells[left]:
@@ -136,8 +160,10 @@ def analyse():
             key = (MODULES[int(model.chain_domains[chain])], chain)
         groups[key] = groups.get(key, 0) + 1
     ranked = sorted(groups.items(), key=lambda item: -item[1])
+    cells_per_module = [int((cell_module == domain).sum()) for domain in MODULES]
     return dict(off=int(off.sum()), on=int(on.sum()), total=total, points=points,
-                ranked=ranked, seconds=time.time() - started)
+                ranked=ranked, holding=holding, cells=cells_per_module,
+                seconds=time.time() - started)
 
 
 def report(result):
@@ -148,6 +174,12 @@ def report(result):
              f"{'Enable':<16} {'Resolved':>9} {'Made resistant':>15}"]
     for kind, index, resolved, made in result["points"]:
         lines.append(f"tp_{kind}_en[{index}]".ljust(16) + f" {resolved:>9} {made:>15}")
+    lines += ["", f"Cells that keep their load in at least {1 - HOLD_LIMIT:.0%} of first capture "
+              f"pulses, {HOLD_LOADS} random loads", "",
+              f"{'Module':<18} {'Cells':>6} {'Points off':>11} {'Points on':>10}"]
+    for domain, module in MODULES.items():
+        lines.append(f"{module:<18} {result['cells'][domain]:>6} "
+                     f"{result['holding']['off'][domain]:>11} {result['holding']['on'][domain]:>10}")
     lines += ["", "Sites still resistant with every point on, by the chain of the first cell "
               "that they reach", "", f"{'Module':<18} {'Chain':>5} {'Sites':>6}"]
     for (module, chain), count in result["ranked"][:12]:
