@@ -89,7 +89,8 @@ Every structural size is a parameter of ``bdf_lbist_top``.
 
 The reference configuration used for the coverage, toggle and encoding figures is 64
 chains with ``MAX_CHAIN_LEN`` 128, 4 channels, 4 domains, ``PRPG_WIDTH`` and
-``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe points.
+``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe point
+enables.
 
 Legal region
 ------------

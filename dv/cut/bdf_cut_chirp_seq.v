@@ -101,8 +101,8 @@ module bdf_cut_chirp_seq #(
 
   // The PLL lock flag is the last cell of the domain, so its X lands at
   // the tail of a chain.
-  assign {pll_lock_q, obs_q, cp_q, load_cp_q, status_q, crc_q, watchdog_q, tx_phase_q, phase_q, freq_q,
-          frame_count_q, chirp_count_q, gap_count_q, ramp_count_q, lock_ref_q, tx_step_q,
+  assign {pll_lock_q, obs_q, cp_q, load_cp_q, status_q, crc_q, watchdog_q, tx_phase_q, phase_q,
+          freq_q, frame_count_q, chirp_count_q, gap_count_q, ramp_count_q, lock_ref_q, tx_step_q,
           freq_limit_q, frame_target_q, chirps_q, prof_idle_q, prof_len_q, prof_step_q,
           prof_start_q, profile_sel_q, enable_q, fsm_q} = chirp_state_q;
 

@@ -111,9 +111,9 @@ module bdf_cut_cpu #(
 
   // The RAM read register is the last part of the domain, so its X lands
   // at the tail of a chain.
-  assign {ram_par_q, ram_q, obs_q, cp_q, load_cp_q, rdata_q, safety_q, unlock_q, crc_q, irq_active_q, epc_q,
-          irq_en_q, irq_pend_q, timer_cmp_q, timer_q, flags_q, regs_q, stage_q, ir_q,
-          pc_q} = cpu_state_q;
+  assign {ram_par_q, ram_q, obs_q, cp_q, load_cp_q, rdata_q, safety_q, unlock_q, crc_q,
+          irq_active_q, epc_q, irq_en_q, irq_pend_q, timer_cmp_q, timer_q, flags_q, regs_q,
+          stage_q, ir_q, pc_q} = cpu_state_q;
 
   assign cpu_state_d = {
     ram_par_d,

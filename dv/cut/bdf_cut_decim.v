@@ -64,8 +64,8 @@ module bdf_cut_decim #(
 
   // The overrange flags are the last cells of the domain, so their X
   // lands at the tail of a chain.
-  assign {ovr_q, obs_q, cp_q, load_cp_q, irq_q, sample_count_q, out_valid_q, out_buf_q, mode_q, chan_en_q} =
-      ctrl_q;
+  assign {ovr_q, obs_q, cp_q, load_cp_q, irq_q, sample_count_q, out_valid_q, out_buf_q, mode_q,
+          chan_en_q} = ctrl_q;
 
   // Select the ADC source
   wire [3:0] rx_fir_valid;
