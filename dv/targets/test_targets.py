@@ -66,8 +66,6 @@ def test_stuck_at_coverage(fault_sample):
         f"{result['sites']} sampled sites is below {faults.STUCK_AT_TARGET:.0%}"
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: transition coverage of the reference CUT "
-                   "is below the 75% target (README, Known issues)")
 def test_transition_coverage(fault_sample):
     result = fault_sample
     assert result["transition"] >= faults.TRANSITION_TARGET, \

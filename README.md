@@ -128,14 +128,14 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Stuck-at coverage, 8,192 BIST patterns, all 333,946 faults | at least 90% | 95.62% | `make faults` |
-| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 73.09% (missed) | `make faults` |
+| Stuck-at coverage, 8,192 BIST patterns, all 346,942 faults | at least 90% | 96.05% | `make faults` |
+| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 78.95% | `make faults` |
 | Stuck-at coverage with 422 top-up patterns added, all faults | at least 97% | 97.41% | `make faults` |
 | Top-up patterns run through the RTL from `chan_in`, sample of 6 | signatures equal to the model | every signature, care bit and unload bit equal | `make faults` |
 | Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
-| Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 49.0% / 26.3% / 14.4% / 8.3% / 4.9% | `make toggle` |
+| Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 48.8% / 26.9% / 15.4% / 9.3% / 5.6% | `make toggle` |
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
@@ -156,21 +156,18 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Golden RAM macro inputs after routing, hold slack at the fast corner | no negative slack | +0.25 ns | `make pnr PNR_BUILD=reduced` |
 
 The coverage headline runs three domains with three aligned capture pulses, every test
-point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.61% of
-the cells). `dv/targets/README.rst` gives the other capture programs and session splits
+point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
+the cells). The reference CUT has 51 control points under its 16 control enables. 35 of
+them force the hold enables of registers that would otherwise keep their value, which
+raised transition coverage from 73.09% to 78.95% (`dv/cut/README.rst` gives the
+placement rule). `dv/targets/README.rst` gives the other capture programs and session splits
 that were measured, all of which gave lower transition coverage. The large-build
 synthesis figures were measured before the bridge reset change, which adds a few flops
 to the bridge.
 
 ## Known issues
 
-- Transition coverage of the reference CUT is 73.09%, below the 75% target, after three
-  attempts (two-pulse programs, three aligned pulses, then dynamic X masking in place of
-  masked chains and session splits). The CUT's registers mostly hold their value, so
-  few paths see a transition, and splitting the patterns across capture programs lowers
-  the figure. `dv/targets/test_targets.py::test_transition_coverage` records the miss as
-  an expected failure.
-- At low-toggle hold 1/2 the mean toggle is 26.3%, above the 25% figure. Hold 3/4, 7/8
+- At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
 - In top-up sessions of the small build (2 channels, 32-bit ring) the default INIT of
   16 cycles makes the capture window 16 cycles, so the pattern overhead at DIV 2 is 8
