@@ -130,7 +130,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | --- | --- | --- | --- |
 | Stuck-at coverage, 8,192 BIST patterns, all 346,942 faults | at least 90% | 96.05% | `make faults` |
 | Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 78.95% | `make faults` |
-| Stuck-at coverage with 422 top-up patterns added, all faults | at least 97% | 97.41% | `make faults` |
+| Stuck-at coverage with 443 top-up patterns added, all faults | at least 97% | 97.58% | `make faults` |
 | Top-up patterns run through the RTL from `chan_in`, sample of 6 | signatures equal to the model | every signature, care bit and unload bit equal | `make faults` |
 | Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
@@ -175,10 +175,10 @@ to the bridge.
   small build's first-solve encoding then drops from 99.7% to 92.8%
   (`make encoding ENCODING_OPTIONS="--build small --init 8"`), because until slice 8
   the ring holds only 16 + 2t channel bits. The reference configuration meets both.
-- Top-up generation leaves 248 cubes that do not encode and 1,011 aborted faults.
+- Top-up generation leaves 246 cubes that do not encode and 324 aborted faults.
   "Untestable" in the `make faults` report means untestable in one capture frame with
-  every test point on. 13 of the 16 control points of the reference CUT have almost no
-  effect (`make testability`).
+  every test point on. In the COP analysis of `make testability`, `tp_ctrl_en[7]` of
+  the reference CUT resolves only 37 random-pattern-resistant faults.
 - The large build goes through the layout only at reduced sizes (32 of its 512 chains,
   4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
   16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
