@@ -160,10 +160,10 @@ point enabled, and the X cells masked by the mask LFSR in five listed X slices (
 the cells). The reference CUT has 51 control points under its 16 control enables. 35 of
 them force the hold enables of registers that would otherwise keep their value, which
 raised transition coverage from 73.09% to 78.95% (`dv/cut/README.rst` gives the
-placement rule). `dv/targets/README.rst` gives the other capture programs and session splits
-that were measured, all of which gave lower transition coverage. The large-build
-synthesis figures were measured before the bridge reset change, which adds a few flops
-to the bridge.
+placement rule). `dv/targets/README.rst` gives the other capture programs and session
+splits that were measured on a sample, none of which beats the headline by more than the
+sampling margin. The large-build synthesis figures were measured before the bridge reset
+change, which adds a few flops to the bridge.
 
 ## Known issues
 
