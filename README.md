@@ -130,16 +130,16 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Stuck-at coverage, 8,192 BIST patterns, all 333,946 faults | at least 90% | 95.62% | `make faults` |
-| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 73.09% (missed) | `make faults` |
-| Stuck-at coverage with 422 top-up patterns added, all faults | at least 97% | 97.41% | `make faults` |
+| Stuck-at coverage, 8,192 BIST patterns, all 346,942 faults | at least 90% | 96.05% | `make faults` |
+| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 78.95% | `make faults` |
+| Stuck-at coverage with 443 top-up patterns added, all faults | at least 97% | 97.58% | `make faults` |
 | Top-up patterns run through the RTL from `chan_in`, sample of 6 | signatures equal to the model | every signature, care bit and unload bit equal | `make faults` |
 | Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
 | Top-up encoding on the small build (32 chains of 256 cells, 2 channels), default INIT at DIV 2 (8 cycles), first seed solve, 1,000 cubes of 400 care bits | none | 92.8% (928 of 1,000) | `make encoding ENCODING_OPTIONS="--build small"` |
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12 | `make test` (`dv/top`) |
 | Pattern overhead in top-up sessions at the default INIT, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 4.00 / 4.00 / 2.00 (INIT 8 / 16 / 16) | `make test` (`dv/top`, `TopUpTest`) |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
-| Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 49.0% / 26.3% / 14.4% / 8.3% / 4.9% | `make toggle` |
+| Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 48.8% / 26.9% / 15.4% / 9.3% / 5.6% | `make toggle` |
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
@@ -162,31 +162,28 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Golden RAM macro inputs after routing, hold slack at the fast corner | no negative slack | +0.25 ns | `make pnr PNR_BUILD=reduced` |
 
 The coverage headline runs three domains with three aligned capture pulses, every test
-point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.61% of
-the cells). `dv/targets/README.rst` gives the other capture programs and session splits
-that were measured, all of which gave lower transition coverage. The small-build
-synthesis figures were measured before the default INIT limit and the APB reset rule
-were added, which add a few gates.
+point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
+the cells). The reference CUT has 51 control points under its 16 control enables. 35 of
+them force the hold enables of registers that would otherwise keep their value, which
+raised transition coverage from 73.09% to 78.95% (`dv/cut/README.rst` gives the
+placement rule). `dv/targets/README.rst` gives the other capture programs and session
+splits that were measured on a sample, none of which beats the headline by more than the
+sampling margin. The small-build synthesis figures were measured before the default INIT
+limit and the APB reset rule were added, which add a few gates.
 
 ## Known issues
 
-- Transition coverage of the reference CUT is 73.09%, below the 75% target, after three
-  attempts (two-pulse programs, three aligned pulses, then dynamic X masking in place of
-  masked chains and session splits). The CUT's registers mostly hold their value, so
-  few paths see a transition, and splitting the patterns across capture programs lowers
-  the figure. `dv/targets/test_targets.py::test_transition_coverage` records the miss as
-  an expected failure.
-- At low-toggle hold 1/2 the mean toggle is 26.3%, above the 25% figure. Hold 3/4, 7/8
+- At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
 - In top-up sessions of the small build at DIV 2 the default INIT is 8 cycles, which
   meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
   until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives
   99.7% at 8 shift cycles of overhead. The 95% figure is set for the reference
   configuration only, which meets both.
-- Top-up generation leaves 248 cubes that do not encode and 1,011 aborted faults.
+- Top-up generation leaves 246 cubes that do not encode and 324 aborted faults.
   "Untestable" in the `make faults` report means untestable in one capture frame with
-  every test point on. 13 of the 16 control points of the reference CUT have almost no
-  effect (`make testability`).
+  every test point on. In the COP analysis of `make testability`, `tp_ctrl_en[7]` of
+  the reference CUT resolves only 37 random-pattern-resistant faults.
 - The large build goes through the layout only at reduced sizes (32 of its 512 chains,
   4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
   16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
