@@ -92,7 +92,8 @@ The memory BIST parameters (``NUM_MEMS``, ``MBIST_ADDR_WIDTH``, ``MEM_ADDR_WIDTH
 
 The reference configuration used for the coverage, toggle and encoding figures is 64
 chains with ``MAX_CHAIN_LEN`` 128, 4 channels, 4 domains, ``PRPG_WIDTH`` and
-``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe points.
+``MISR_WIDTH`` 32, 4 sessions, 8 seeds, 32 goldens and 16 control and 16 observe point
+enables.
 
 Legal region
 ------------
@@ -304,6 +305,19 @@ The block resumes accepting APB accesses at the second edge after ``rst_n`` rise
 that completes normally. ``rst_n`` must be part of the chip's cold reset, because it
 drops test mode at once and is therefore itself a reset of the CUT. A clk-side reset
 also makes an access in flight on the bridge complete with its error flag set.
+
+An APB access that is in flight while the block is in reset, from the fall of ``rst_n``
+to the second edge after its rise, is not performed after the reset. A master that keeps
+the transfer in its access phase sees ``PREADY`` and ``PSLVERR`` high with ``PRDATA``
+zero in the first cycle after the release, so the access completes with an error at the
+third edge after ``rst_n`` rises. This holds whether ``rst_n`` fell in the setup phase or
+in the access phase, and the next access can follow back to back. The block does not
+complete such an access normally after the release, because the master could not tell
+a write into freshly reset registers from one that the reset cleared, and a START key
+would start a run that software did not ask for after the reset. The error tells the
+master to repeat the access, and the master never hangs. Note that a write that the
+register file took before ``rst_n`` fell has had its effect, which the reset clears
+again except in the golden table.
 
 ``trst_n`` resets the TAP side only: the TAP controller goes to Test-Logic-Reset, every
 SIB closes, ``tdo_en`` goes low and a bridge request in flight is dropped. Its effect on
@@ -664,8 +678,8 @@ Pattern timeline
 
 Symbols: ``L`` = ``MAX_CHAIN_LEN``; ``DIV`` = 2, 4 or 8; ``H`` = ``DIV`` / 2;
 ``NSLOT`` = the largest ``START_d`` + ``COUNT_d`` over the domains in the session's set;
-``INIT_eff`` = ``INIT``, or ceil(``PRPG_WIDTH`` / ``NUM_CHANNELS``) when ``INIT`` is
-zero.
+``INIT_eff`` = ``INIT``, or min(ceil(``PRPG_WIDTH`` / ``NUM_CHANNELS``), 4 * ``DIV``)
+when ``INIT`` is zero.
 
 The capture window between two loads lasts
 
@@ -676,6 +690,12 @@ and the pattern period, from one load's first shift pulse to the next load's, is
 ``L * DIV + WN`` cycles. Nothing else adds a cycle. In the reference configuration at
 ``DIV`` = 2 with ``SE_PRE`` = ``SE_POST`` = 1 and three domains of two pulses in slots 0
 to 3, ``WN`` is 6 cycles.
+
+The default ``INIT`` fills the whole ring before slice 0 only where that takes at most
+four shift periods, so it never makes a top-up window longer than 4 * ``DIV`` cycles. In
+the small build at ``DIV`` = 2, for example, it is 8 cycles, so the 32-bit ring state at
+slice 0 depends on only 16 channel bits, and each shift period adds two more. An ``INIT``
+that you write is used as written, even when it lengthens the window.
 
 Within one load, with ``P(t)`` the edge of shift pulse ``t`` and ``W0`` = ``P(L-1)`` +
 ``DIV`` the first edge of the window:
