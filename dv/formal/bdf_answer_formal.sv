@@ -41,7 +41,15 @@ module bdf_answer_formal #(
     input logic [15:0] diag_res_interval,
     input logic [23:0] diag_res_pattern,
     input logic [15:0] diag_res_signature,
-    input logic        diag_evt_fail
+    input logic        diag_evt_fail,
+    input logic        seq_res_mem_fail,
+    input logic        seq_res_mem_repaired,
+    input logic [ 3:0] mb_win_rd_index,
+    input logic [ 2:0] mb_win_rd_word,
+    input logic        mb_win_we,
+    input logic [ 3:0] mb_win_wr_index,
+    input logic [ 2:0] mb_win_wr_word,
+    input logic [31:0] mb_win_wdata
 );
 
   localparam integer NUM_CHAINS = 4;
@@ -105,7 +113,8 @@ module bdf_answer_formal #(
       .NUM_SEEDS(1),
       .GOLDEN_DEPTH(2),
       .NUM_TP_CTRL(NUM_TP),
-      .NUM_TP_OBS(NUM_TP)
+      .NUM_TP_OBS(NUM_TP),
+      .NUM_MEMS(1)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_n),
@@ -146,6 +155,10 @@ module bdf_answer_formal #(
       .rf_sess_xslice(rf_sess_xslice),
       .rf_sess_diag_session(rf_sess_diag_session),
       .rf_sess_diag_interval(rf_sess_diag_interval),
+      .rf_sess_mem_mode(),
+      .rf_sess_mem_algorithm(),
+      .rf_sess_mem_backgrounds(),
+      .rf_sess_mem_set(),
       .rf_tp_ctrl(rf_tp_ctrl),
       .rf_tp_obs(rf_tp_obs),
       .rf_seed(rf_seed),
@@ -176,6 +189,8 @@ module bdf_answer_formal #(
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
+      .seq_res_mem_fail(seq_res_mem_fail),
+      .seq_res_mem_repaired(seq_res_mem_repaired),
       .diag_golden_req(diag_golden_req),
       .diag_golden_index(diag_golden_index),
       .diag_res_update(diag_res_update),
@@ -183,7 +198,14 @@ module bdf_answer_formal #(
       .diag_res_interval(diag_res_interval),
       .diag_res_pattern(diag_res_pattern),
       .diag_res_signature(diag_res_signature),
-      .diag_evt_fail(diag_evt_fail)
+      .diag_evt_fail(diag_evt_fail),
+      .mb_win_rd_index(mb_win_rd_index),
+      .mb_win_rd_word(mb_win_rd_word),
+      .rf_win_rdata(),
+      .mb_win_we(mb_win_we),
+      .mb_win_wr_index(mb_win_wr_index),
+      .mb_win_wr_word(mb_win_wr_word),
+      .mb_win_wdata(mb_win_wdata)
   );
 
   // Space the golden prefetches as the pattern period does. Prefetches four cycles apart
