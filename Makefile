@@ -29,6 +29,16 @@ VERILOG_FILES = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -n
 export TMPDIR := /tmp
 export BDF_BUILD_DIR := $(abspath $(BUILD_DIR))
 
+# Parallel jobs of test, formal and mutants, one per core that make may use
+JOBS ?= $(shell nproc)
+TEST_JOBS ?= $(JOBS)
+FORMAL_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_PROOF_JOBS ?= $(JOBS)
+
+# pytest-xdist workers, each taking its next group of tests when it runs out
+PYTEST_JOBS = $(if $(filter 0,$(TEST_JOBS)),,-n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder)
+
 .PHONY: ci lint elab test synth format format-check
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -60,15 +70,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(PYTHON) syn/elab_report.py $(BUILD_DIR)/elab/$*.log
 
 test:
-	@echo "test: pytest over dv, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) -m pytest dv
+	@echo "test: pytest over dv on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m pytest dv $(PYTEST_JOBS)
 
 # Merge the coverage that make test wrote, running the tests again only when it is missing
 .PHONY: coverage
 
 coverage:
 	@echo "coverage: lines, branches and cover points of dv/units and dv/top, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) dv/cover/report.py --check-data || $(PYTHON) -m pytest dv/units dv/top
+	$(PYTHON) dv/cover/report.py --check-data || $(PYTHON) -m pytest dv/units dv/top $(PYTEST_JOBS)
 	$(PYTHON) dv/cover/report.py
 
 # OpenROAD flow synthesis and timing of one build, outside ci
@@ -92,13 +102,13 @@ synth:
 .PHONY: formal formal-faults
 
 formal:
-	@echo "formal: SymbiYosys proofs of dv/formal, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) dv/formal/run.py
+	@echo "formal: SymbiYosys proofs of dv/formal, $(FORMAL_JOBS) at a time, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) dv/formal/run.py -j $(FORMAL_JOBS)
 
 # Deliberate faults that each proof must catch, outside ci
 formal-faults:
 	@echo "formal-faults: rows of dv/formal/faults.csv, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) dv/formal/run.py --faults
+	$(PYTHON) dv/formal/run.py --faults -j $(FORMAL_JOBS)
 
 # OpenROAD flow layout of one build, outside ci
 PNR_BUILD ?= small
@@ -133,9 +143,6 @@ gate:
 	$(PYTHON) -m dv.gate.gate --netlist $(GATE_NETLIST)
 
 .PHONY: mutants
-
-MUTANT_JOBS ?= 4
-MUTANT_PROOF_JOBS ?= 2
 
 mutants:
 	@echo "mutants: ci rows of dv/mutants/mutants.csv, build folder $(BDF_BUILD_DIR)"

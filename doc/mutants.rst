@@ -21,8 +21,8 @@ You run every row to its result with::
 rows whose status is ``ci`` and then ``dv/mutants/proofs/prove.py`` on the rows whose
 status is ``equivalent`` (see `Equivalence proofs`_). For each ``ci`` row, ``run.py``
 copies ``rtl/``, ``dv/`` and ``pytest.ini`` into ``$BDF_BUILD_DIR/mutants/<id>/``,
-applies the row there and runs the row's test with pytest. Rows run in parallel, four at
-a time by default (``MUTANT_JOBS``). You can pick rows with ``--ids``, the number of
+applies the row there and runs the row's test with pytest. Rows run in parallel, one per
+core that ``nproc`` reports by default (``MUTANT_JOBS``). You can pick rows with ``--ids``, the number of
 parallel rows with ``-j`` and the wall-clock limit per row with ``--timeout`` (900 s by
 default). With ``--test`` the picked rows run against another pytest node, which is how
 you look for the narrowest test that kills a row. Each row leaves ``pytest.log`` in its
@@ -202,7 +202,7 @@ the parameters of the small build. You run the proofs alone with::
 
 or single rows with ``python3 dv/mutants/proofs/prove.py M11``. ``make mutants`` runs
 every proof of a row with status ``equivalent`` and the two proofs that must find a
-difference, two at a time (``MUTANT_PROOF_JOBS``).
+difference, one per core by default (``MUTANT_PROOF_JOBS``).
 
 Each proof keeps the units named for its row and cuts every other unit of
 ``bdf_lbist_top`` at its ports, as well as the parts of a kept unit that its entry names.
@@ -304,8 +304,7 @@ by it.
 ``make mutants`` ran on the committed RTL and tests with ``MUTANT_JOBS=2`` and
 ``MUTANT_PROOF_JOBS=2``, on a shared eight-core machine that other jobs kept heavily
 loaded, in 16 min 54 s. It killed the 23 ``ci`` rows in 877 s, and the seven proofs
-came out as expected in 137 s. CI runs the rows four at a time by default, which was
-not timed here.
+came out as expected in 137 s.
 
 Before their status changed, the survivors were run with ``run.py`` against the whole of
 ``dv/top`` (every group of ``test_top.py`` and the TAP tests) and against the group that

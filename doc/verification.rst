@@ -202,6 +202,46 @@ expected failures in ``dv/top/test_rerun.py``):
        but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
        cycles. The checker needs a re-run allowance, which has not been made.
 
+Parallel runs
+-------------
+
+``make test`` runs pytest with pytest-xdist, one worker per core that ``nproc`` reports.
+You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
+``JOBS`` sets the jobs of ``make test``, ``make formal`` and ``make mutants`` at once. Every
+top-level group, re-run group and unit bench configuration is a pytest test of its own, and
+a worker is given the next one only when it is about to run out. The tests of ``dv/top``
+start first, then those of ``dv/units``, ``dv/targets`` and ``dv/cut``, because their
+simulations take longest, and the model tests fill the time that is left.
+
+``run_cocotb`` in ``dv/common/runner.py`` builds each configuration once, into
+``$BDF_BUILD_DIR/sim/<simulator>/models/<build>-<digest>``. The digest covers the sources,
+include folders, parameters, defines and build options, so two test modules that use the
+same configuration (``test_top.py`` and ``test_jtag.py`` on the small build, for example)
+share one model. A lock file beside the folder lets one worker build while the others
+that need the model wait, and Verilator then finds the model up to date. Each simulation
+runs in a folder of its own, ``sim/<simulator>/<module>/<build>/<run>``, and writes its
+coverage counters to ``coverage/<module>/<build>/<run>.dat``. The run name is the
+``run_name`` argument, or the test names joined by ``+`` when it is not given. Two
+simulations that can run at the same time must differ in module, build or run name.
+
+Tests that use one module or session fixture are sent to one worker, which runs the
+fixture once, and ``pytest.mark.xdist_group`` keeps other tests together in the same way.
+pytest-xdist prints the group after ``@`` in the test id of such tests (for example
+``test_jtag[BridgeReadTest]@jtag_results``). To select one, give the id without it.
+
+A new test group of the top level is written like ``dv/top/test_top.py``:
+
+- Each simulation is one pytest test, parametrized by the group name, which calls
+  ``run_build`` with ``run_name`` set to the group name. Groups that run the same tests on
+  the same build would otherwise share a folder and a coverage file.
+- Groups of one build share its model without further work. A build that takes long
+  should be the first group in the table, so that its model is started early.
+- Several pytest tests that read the results of one simulation get it from a module
+  fixture, or carry one ``pytest.mark.xdist_group`` name and keep the results in a module
+  cache, as ``dv/top/test_rerun.py`` does.
+- ``dv/cover/report.py`` lists the coverage files that it expects, so a new module is
+  added there.
+
 Invariants
 ==========
 
@@ -488,7 +528,7 @@ Formal proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` with ``dv/formal/run.py``,
-two at a time. Each proof elaborates a few units at small sizes inside a wrapper that
+one per core that ``nproc`` reports (``FORMAL_JOBS``). Each proof elaborates a few units at small sizes inside a wrapper that
 drives their inputs the way the rest of the block does, and checks immediate assertions
 of one expression each. Yosys reads the RTL with ``read_slang``. The target fails on any
 result other than PASS, so a time-out, an undecided proof and a tool error are failures.

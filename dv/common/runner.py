@@ -1,9 +1,12 @@
 """cocotb test runner"""
 
+import fcntl
+import hashlib
 import os
 import re
 import sys
 import time
+from contextlib import contextmanager
 import xml.etree.ElementTree as ElementTree
 import zlib
 from pathlib import Path
@@ -38,23 +41,48 @@ def build_root():
     return Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve()
 
 
-def sim_dir(simulator, test_module, build_name):
-    return build_root() / "sim" / simulator / test_module.rsplit(".", 1)[-1] / build_name
+def run_name_of(testcase):
+    """Folder and coverage file name of a simulation, named by its tests."""
+    if testcase is None:
+        return "all"
+    if isinstance(testcase, str):
+        return testcase
+    return "+".join(testcase)
+
+
+def sim_dir(simulator, test_module, build_name, run_name=None):
+    """Folder that one simulation runs in, or the parent of a module's runs on a build."""
+    folder = build_root() / "sim" / simulator / test_module.rsplit(".", 1)[-1] / build_name
+    return folder if run_name is None else folder / run_name
+
+
+def model_dir(simulator, build_name, configuration):
+    """Build folder of one configuration, which every test module shares."""
+    digest = hashlib.sha256(repr(configuration).encode()).hexdigest()[:12]
+    return build_root() / "sim" / simulator / "models" / f"{build_name}-{digest}"
+
+
+@contextmanager
+def build_lock(build_dir):
+    """Hold the build folder for one process, so that a configuration is built once."""
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.with_name(build_dir.name + ".lock"), "w") as handle:
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            print(f"[runner] {build_dir.name}: waiting for another worker's build", flush=True)
+            fcntl.flock(handle, fcntl.LOCK_EX)
+        yield
 
 
 def coverage_enabled():
     return os.environ.get("BDF_COVERAGE", "1") != "0"
 
 
-def coverage_file(test_module, build_name, testcase):
-    """Coverage data file of one simulation, named by its tests."""
-    if testcase is None:
-        tests = "all"
-    elif isinstance(testcase, str):
-        tests = testcase
-    else:
-        tests = "+".join(testcase)
-    return build_root() / "coverage" / test_module.rsplit(".", 1)[-1] / build_name / f"{tests}.dat"
+def coverage_file(test_module, build_name, testcase, run_name=None):
+    """Coverage data file of one simulation, named by its tests unless run_name is given."""
+    name = run_name or run_name_of(testcase)
+    return build_root() / "coverage" / test_module.rsplit(".", 1)[-1] / build_name / f"{name}.dat"
 
 
 def read_filelist(path):
@@ -100,12 +128,18 @@ def run_cocotb(
     build_args=(),
     plusargs=(),
     verilator_seed=None,
+    run_name=None,
 ):
     """Build toplevel and run the cocotb tests of test_module on it.
 
     seed seeds cocotb and, unless verilator_seed is given, Verilator's random initial
     values. verilator_seed_for derives a fixed seed from names, so that different runs
     start from different states and every run is repeatable.
+
+    A configuration is built once into a folder that every test module shares. Each
+    simulation runs in a folder and writes a coverage file of its own, both named by
+    run_name, or by its tests when run_name is None. Two simulations that may run at the
+    same time must differ in module, build name or run name.
     """
     parameters = dict(parameters or {})
     sources = [Path(source) for source in sources]
@@ -113,11 +147,12 @@ def run_cocotb(
     if missing:
         raise FileNotFoundError(f"sources not found: {', '.join(missing)}")
 
-    # Give every module and parameter set its own folder
+    # Name the build by its module and parameters
     if build_name is None:
         suffix = "_".join(f"{name}{value}" for name, value in sorted(parameters.items()))
         build_name = re.sub(r"[^\w.-]", "_", f"{toplevel}_{suffix}" if suffix else toplevel)
-    build_dir = sim_dir(simulator, test_module, build_name)
+    run_name = run_name or run_name_of(testcase)
+    test_dir = sim_dir(simulator, test_module, build_name, run_name)
 
     # Add simulator options
     build_args = list(build_args)
@@ -135,26 +170,36 @@ def run_cocotb(
     if simulator == "verilator" and coverage_enabled():
         sources = [COVERAGE_CONFIG] + sources
         build_args = COVERAGE_BUILD_ARGS + build_args
-        data_file = coverage_file(test_module, build_name, testcase)
+        data_file = coverage_file(test_module, build_name, testcase, run_name)
         data_file.parent.mkdir(parents=True, exist_ok=True)
         data_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{data_file}")
         test_args.append("--coverage-per-instance")
 
-    # Build the model
+    # Build the model, or find it built by another test or worker
+    configuration = dict(
+        toplevel=toplevel, sources=[str(source) for source in sources],
+        includes=[str(include) for include in includes], defines=dict(defines or {}),
+        parameters=parameters, build_args=build_args)
+    build_dir = model_dir(simulator, build_name, configuration)
     runner = get_runner(simulator)
-    runner.build(
-        sources=sources,
-        includes=list(includes),
-        defines=dict(defines or {}),
-        parameters=parameters,
-        build_args=build_args,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+    with build_lock(build_dir):
+        build_start = time.time()
+        runner.build(
+            sources=sources,
+            includes=list(includes),
+            defines=dict(defines or {}),
+            parameters=parameters,
+            build_args=build_args,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+        )
+        print(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s",
+              flush=True)
 
     # Run the tests and require at least one result
+    test_start = time.time()
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -163,9 +208,11 @@ def run_cocotb(
         plusargs=plusargs,
         test_args=test_args,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir,
         timescale=("1ns", "1ps"),
     )
+    print(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s",
+          flush=True)
     test_count, failure_count = get_results(Path(results))
     assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
     assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"
@@ -185,11 +232,13 @@ def results_since(folder, start):
     return results
 
 
-def run_build(label, toplevel, test_module, build, tests, *, plusargs=(), verilator_seed=None):
+def run_build(label, toplevel, test_module, build, tests, *, plusargs=(), verilator_seed=None,
+              run_name=None):
     """Build one testbench build of dv/top and run tests in one simulation.
 
     Returns the first failure message, or None, of every test that wrote a result, and
-    how the simulation ended.
+    how the simulation ended. Simulations of one module and build that may run at the
+    same time need run names of their own (see run_cocotb).
     """
     sources, includes, _ = build.sources()
     build_name = f"{toplevel}_{build.name}"
@@ -210,13 +259,15 @@ def run_build(label, toplevel, test_module, build, tests, *, plusargs=(), verila
             plusargs=[f"+bdf_build={build.name}", *plusargs],
             build_args=list(build.build_args),
             verilator_seed=verilator_seed,
+            run_name=run_name,
         )
     except (AssertionError, SystemExit, RuntimeError) as error:
         outcome = f"ended with {error!r}"
 
     # Read every verdict from the results files, because the runner exits without naming
     # the failed tests
-    results = results_since(sim_dir(build.simulator, test_module, build_name), start)
+    folder = sim_dir(build.simulator, test_module, build_name, run_name or run_name_of(tests))
+    results = results_since(folder, start)
     for name in tests:
         verdict = "missing" if name not in results else (results[name] or "passed")
         print(f"{label} {name}: {verdict}", flush=True)

@@ -12,7 +12,7 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 if str(REPO_ROOT) not in sys.path:
     sys.path.insert(0, str(REPO_ROOT))
 
-from dv.common.runner import build_root  # noqa: E402
+from dv.common.runner import build_root, run_name_of  # noqa: E402
 from dv.top import test_jtag, test_rerun, test_top  # noqa: E402
 from dv.top.builds import BUILDS, TOPLEVEL  # noqa: E402
 
@@ -35,22 +35,23 @@ def data_root():
     return build_root() / "coverage"
 
 
-def top_file(module, build_name, tests):
-    return data_root() / module / f"{TOPLEVEL}_{build_name}" / f"{'+'.join(tests)}.dat"
+def top_file(module, build_name, run_name):
+    return data_root() / module / f"{TOPLEVEL}_{build_name}" / f"{run_name}.dat"
 
 
 def expected_runs():
     """Data files that the top-level runs must have written, by build."""
     runs = {}
-    for build_name, tests in test_top.GROUPS.values():
+    for group, (build_name, _) in test_top.GROUPS.items():
         # Skip the four-state builds, because Icarus writes no coverage data
         if BUILDS[build_name].simulator != "verilator":
             continue
-        runs.setdefault(build_name, []).append(top_file("top_tests", build_name, tests))
+        runs.setdefault(build_name, []).append(top_file("top_tests", build_name, group))
     runs.setdefault(test_jtag.BUILD_NAME, []).append(
-        top_file("jtag_tests", test_jtag.BUILD_NAME, test_jtag.TESTS))
+        top_file("jtag_tests", test_jtag.BUILD_NAME, run_name_of(test_jtag.TESTS)))
     for build_name, tests in test_rerun.GROUPS.values():
-        runs.setdefault(build_name, []).append(top_file("rerun_tests", build_name, tests))
+        runs.setdefault(build_name, []).append(
+            top_file("rerun_tests", build_name, run_name_of(tests)))
     return runs
 
 

@@ -18,7 +18,6 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = REPO_ROOT / "dv" / "formal"
 FAULTS = FORMAL_DIR / "faults.csv"
 SBY = os.environ.get("SBY", "sby")
-MAX_JOBS = 2
 
 
 @dataclass(frozen=True)
@@ -162,7 +161,7 @@ def main():
     parser.add_argument("names", nargs="*", help="proofs to run, all by default")
     parser.add_argument("--faults", action="store_true",
                         help="apply each row of faults.csv to a copy and expect its proof to fail")
-    parser.add_argument("-j", "--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     if shutil.which(SBY) is None:

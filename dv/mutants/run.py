@@ -18,7 +18,6 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 TABLE = REPO_ROOT / "dv" / "mutants" / "mutants.csv"
 WAIVERS = REPO_ROOT / "dv" / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
-MAX_JOBS = 4
 STATUSES = ("ci", "equivalent", "waived", "survived", "pending")
 
 # Only a failing cocotb test counts as a kill, which includes the cycle watchdogs of the
@@ -175,7 +174,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--ids", nargs="+", help="rows to run, all ci rows by default")
     parser.add_argument("-j", "--jobs", type=int,
-                        default=min(MAX_JOBS, len(os.sched_getaffinity(0))))
+                        default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per row")
     parser.add_argument("--test", help="pytest node to run instead of the rows' own tests")
     args = parser.parse_args()

@@ -22,9 +22,12 @@ TESTS = [
 
 
 @pytest.fixture(scope="module")
-def jtag_results():
-    """Build the small configuration once and run every test in one simulation."""
-    return run_build("[test_jtag]", TOPLEVEL, TEST_MODULE, BUILDS[BUILD_NAME], TESTS,
+def jtag_results(request):
+    """Build the small configuration once and run the selected tests in one simulation."""
+    selected = {item.callspec.params["name"] for item in request.session.items
+                if item.originalname == "test_jtag"}
+    tests = [name for name in TESTS if name in selected]
+    return run_build("[test_jtag]", TOPLEVEL, TEST_MODULE, BUILDS[BUILD_NAME], tests,
                      verilator_seed=verilator_seed_for(TEST_MODULE, BUILD_NAME))
 
 

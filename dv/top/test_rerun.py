@@ -7,9 +7,9 @@ from dv.top.builds import BUILDS, TOPLEVEL
 
 TEST_MODULE = "dv.top.rerun_tests"
 
-# Each build is compiled once and each group runs its tests in one simulation. The
-# tests that use the TAP bridge run on their own, because a failed bound assertion stops
-# the whole simulation.
+# Each build is compiled once and each group runs its tests in one simulation, so the
+# tests of a group stay on one pytest worker. The tests that use the TAP bridge run on
+# their own, because a failed bound assertion stops the whole simulation.
 GROUPS = {
     "rerun_small": ("rerun_small", ["RerunDivTest", "RerunResetTest", "RerunConfigErrorTest"]),
     "rerun_small_diagnosis": ("rerun_small", ["RerunDiagnosisTest"]),
@@ -39,7 +39,7 @@ def group_results(group):
 def cases():
     for group, (_, tests) in GROUPS.items():
         for name in tests:
-            marks = []
+            marks = [pytest.mark.xdist_group(group)]
             reason = KNOWN_FAILURES.get((group, name))
             if reason:
                 marks.append(pytest.mark.xfail(strict=True, reason=reason))

@@ -1,8 +1,6 @@
 # Top-level test runs
 
 import json
-import os
-from concurrent.futures import Future, ThreadPoolExecutor
 
 import pytest
 
@@ -11,9 +9,9 @@ from dv.top.builds import BUILDS, TOPLEVEL
 
 TEST_MODULE = "dv.top.top_tests"
 
-# Tests of one build share its Verilator model and run one after another. The large
-# build comes first because it takes longest, and the reference build follows because
-# its CUT takes longer to compile than the small builds.
+# Groups of one build share its Verilator model, and each group runs its tests in one
+# simulation. The large build comes first because it takes longest, and the reference
+# builds follow because their CUT takes longer to compile than the small builds.
 GROUPS = {
     "large": ("large", ["BuildSmokeTest", "LongRunTest"]),
     "reference_topup": ("reference", ["TopUpTest"]),
@@ -54,71 +52,57 @@ GROUP_SEEDS = {
 INITIAL_STATE_GROUPS = ("small_initial_first", "small_initial_second", "small_initial_first_again")
 
 
+_cache = {}
+
+
 def run_group(name):
+    """Run one group once in a pytest process and keep its results."""
+    if name in _cache:
+        return _cache[name]
     build_name, tests = GROUPS[name]
     results, outcome = run_build(
         f"[test_top] {name}:", TOPLEVEL, TEST_MODULE, BUILDS[build_name], tests,
         plusargs=[f"+bdf_group={name}"],
         verilator_seed=GROUP_SEEDS.get(name) or verilator_seed_for(TEST_MODULE, name),
+        run_name=name,
     )
+    _cache[name] = (results, outcome)
+    return _cache[name]
+
+
+def check_group(name):
+    _, tests = GROUPS[name]
+    results, outcome = run_group(name)
     if outcome != "passed":
         failures = [f"{test}: {results[test]}" for test in tests if results.get(test)]
         raise AssertionError(f"{name}: " + ("; ".join(failures) or f"simulation {outcome}"))
-    return results
 
 
-class GroupPool:
-    """Runs the groups of each build in order, with the builds in parallel."""
-
-    def __init__(self, names):
-        self.futures = {name: Future() for name in names}
-        by_build = {}
-        for name in GROUPS:
-            if name in self.futures:
-                by_build.setdefault(GROUPS[name][0], []).append(name)
-        workers = max(1, min(len(by_build), int(os.environ.get("BDF_TOP_JOBS", 6))))
-        self.executor = ThreadPoolExecutor(max_workers=workers)
-        for group_names in by_build.values():
-            self.executor.submit(self.run_build, group_names)
-
-    def run_build(self, group_names):
-        for name in group_names:
-            try:
-                self.futures[name].set_result(run_group(name))
-            except BaseException as error:
-                self.futures[name].set_exception(error)
-
-    def result(self, name):
-        return self.futures[name].result()
-
-
-@pytest.fixture(scope="session")
-def group_pool(request):
-    selected = [item.callspec.params["group"] for item in request.session.items
-                if item.originalname == "test_top" and hasattr(item, "callspec")]
-    if any(item.originalname == "test_initial_state_follows_seed" for item in request.session.items):
-        selected += [name for name in INITIAL_STATE_GROUPS if name not in selected]
-    pool = GroupPool(selected)
-    yield pool
-    pool.executor.shutdown(wait=True)
+def marks_of(name):
+    """Keep the initial state groups on the worker that compares them."""
+    marks = []
+    if name in INITIAL_STATE_GROUPS:
+        marks.append(pytest.mark.xdist_group("top_initial_state"))
+    if name in KNOWN_FAILURES:
+        marks.append(pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name]))
+    return marks
 
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}
 
 
-@pytest.mark.parametrize("group", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name]))
-    if name in KNOWN_FAILURES else name for name in GROUPS])
-def test_top(group, group_pool):
-    group_pool.result(group)
+@pytest.mark.parametrize("group", [pytest.param(name, marks=marks_of(name)) for name in GROUPS])
+def test_top(group):
+    check_group(group)
 
 
-def test_initial_state_follows_seed(group_pool):
+@pytest.mark.xdist_group("top_initial_state")
+def test_initial_state_follows_seed():
     """Unwritten golden words differ between two seeds and repeat under one seed."""
     words = {}
     for name in INITIAL_STATE_GROUPS:
-        group_pool.result(name)
+        check_group(name)
         path = build_root() / "top" / "initial_state" / f"{name}.json"
         words[name] = json.loads(path.read_text())
         print(f"[test_top] {name}, Verilator seed {GROUP_SEEDS[name]}: "

@@ -197,7 +197,8 @@ def prove(row, proof, root):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to prove, every listed row by default")
-    parser.add_argument("-j", "--jobs", type=int, default=1, help="proofs run in parallel")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="proofs run in parallel")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_csv(TABLE)}

@@ -575,4 +575,4 @@ def test_bdf_occ(num_domains, chain_length, **kwargs):
 
 
 def test_bdf_occ_second_seed():
-    test_bdf_occ(3, 16, verilator_seed=262177594)
+    test_bdf_occ(3, 16, verilator_seed=262177594, run_name="second_seed")

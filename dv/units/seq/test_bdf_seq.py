@@ -744,4 +744,4 @@ def test_bdf_seq(build, **kwargs):
 
 
 def test_bdf_seq_second_seed():
-    test_bdf_seq("small", verilator_seed=590891723)
+    test_bdf_seq("small", verilator_seed=590891723, run_name="second_seed")
