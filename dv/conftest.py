@@ -1,10 +1,15 @@
 # Test order and worker groups
 
+import json
+import os
+import shutil
+import tempfile
 from pathlib import Path
 
 import pytest
 
 DV_ROOT = Path(__file__).resolve().parent
+GROUPS_VARIABLE = "BDF_TEST_GROUPS"
 
 # Folders whose tests start first, because their simulations and model runs take longest.
 # Tests of other folders follow in collection order.
@@ -20,11 +25,10 @@ def folder_rank(item):
 
 
 def shared_fixtures(item):
-    """Fixtures of this repository that item shares with other tests."""
+    """Fixtures of this repository wider than one test that item uses."""
     names = []
     for name in getattr(item, "fixturenames", ()):
-        definitions = item._fixtureinfo.name2fixturedefs.get(name, ())
-        for definition in definitions:
+        for definition in item._fixtureinfo.name2fixturedefs.get(name, ()):
             if definition.scope == "function":
                 continue
             try:
@@ -35,8 +39,12 @@ def shared_fixtures(item):
     return names
 
 
-def group_by_fixture(items):
-    """Tests that share a module or session fixture go to one worker, which runs it once."""
+def worker_groups(items):
+    """Group name of every test that must run on the same worker as others.
+
+    Tests that share a module or session fixture form one group, so the fixture runs once,
+    and an xdist_group mark names a group explicitly.
+    """
     parent = {}
 
     def root(name):
@@ -44,29 +52,59 @@ def group_by_fixture(items):
             name = parent[name]
         return name
 
-    used = {}
+    named = {}
     for item in items:
-        names = shared_fixtures(item)
+        marks = [str(mark.args[0]) for mark in item.iter_markers("xdist_group") if mark.args]
+        names = marks[:1] or shared_fixtures(item)
         if names:
-            used[item] = names
+            named[item.nodeid] = names
             for name in names[1:]:
                 parent[root(name)] = root(names[0])
-    for item, names in used.items():
-        if not any(item.iter_markers("xdist_group")):
-            item.add_marker(pytest.mark.xdist_group(root(names[0])))
+    return {nodeid: root(names[0]) for nodeid, names in named.items()}
+
+
+def pytest_configure(config):
+    # Give the workers a file for their groups, because pytest-xdist 3.8 cannot put the
+    # group into the test ids of pytest 9 and its own loadgroup mode runs every test alone
+    if getattr(config.option, "numprocesses", None) and not hasattr(config, "workerinput"):
+        folder = tempfile.mkdtemp(prefix="bdf_groups_")
+        config.bdf_groups_folder = folder
+        os.environ[GROUPS_VARIABLE] = str(Path(folder) / "groups.json")
+
+
+def pytest_unconfigure(config):
+    folder = getattr(config, "bdf_groups_folder", None)
+    if folder:
+        shutil.rmtree(folder, ignore_errors=True)
+        os.environ.pop(GROUPS_VARIABLE, None)
 
 
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(config, items):
-    group_by_fixture(items)
     items.sort(key=folder_rank)
+
+    # Write the groups from a worker, every worker collecting the same tests
+    path = os.environ.get(GROUPS_VARIABLE)
+    if path and hasattr(config, "workerinput"):
+        partial = Path(f"{path}.{os.getpid()}")
+        partial.write_text(json.dumps(worker_groups(items)))
+        os.replace(partial, path)
 
 
 def pytest_xdist_make_scheduler(config, log):
-    """Give a worker its next group only when it is about to run out of tests."""
-    from xdist.scheduler import LoadGroupScheduling
+    """Send each group to one worker, and a worker its next group when it runs low."""
+    if config.getvalue("dist") != "loadgroup":
+        return None
+    from xdist.scheduler import LoadScopeScheduling
 
-    class OnDemandScheduling(LoadGroupScheduling):
+    class GroupScheduling(LoadScopeScheduling):
+        groups = None
+
+        def _split_scope(self, nodeid):
+            if self.groups is None:
+                self.groups = json.loads(Path(os.environ[GROUPS_VARIABLE]).read_text())
+            return self.groups.get(nodeid, nodeid)
+
         # A worker runs a test once it holds the next one, so one test stays queued
         def _reschedule(self, node):
             if node.shutting_down:
@@ -78,4 +116,4 @@ def pytest_xdist_make_scheduler(config, log):
                 return
             self._assign_work_unit(node)
 
-    return OnDemandScheduling(config, log)
+    return GroupScheduling(config, log)

@@ -1,18 +1,18 @@
 """cocotb test runner"""
 
-import fcntl
 import hashlib
 import os
 import re
 import sys
 import time
-from contextlib import contextmanager
 import xml.etree.ElementTree as ElementTree
 import zlib
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+from dv.common.locks import exclusive
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 LINT_CONFIG = REPO_ROOT / "rtl" / "lint" / "bdf_lint.vlt"
@@ -60,19 +60,6 @@ def model_dir(simulator, build_name, configuration):
     """Build folder of one configuration, which every test module shares."""
     digest = hashlib.sha256(repr(configuration).encode()).hexdigest()[:12]
     return build_root() / "sim" / simulator / "models" / f"{build_name}-{digest}"
-
-
-@contextmanager
-def build_lock(build_dir):
-    """Hold the build folder for one process, so that a configuration is built once."""
-    build_dir.parent.mkdir(parents=True, exist_ok=True)
-    with open(build_dir.with_name(build_dir.name + ".lock"), "w") as handle:
-        try:
-            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-        except BlockingIOError:
-            print(f"[runner] {build_dir.name}: waiting for another worker's build", flush=True)
-            fcntl.flock(handle, fcntl.LOCK_EX)
-        yield
 
 
 def coverage_enabled():
@@ -183,7 +170,7 @@ def run_cocotb(
         parameters=parameters, build_args=build_args)
     build_dir = model_dir(simulator, build_name, configuration)
     runner = get_runner(simulator)
-    with build_lock(build_dir):
+    with exclusive(build_dir.with_name(build_dir.name + ".lock"), f"[runner] {build_name} build"):
         build_start = time.time()
         runner.build(
             sources=sources,

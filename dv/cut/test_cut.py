@@ -1,5 +1,6 @@
 # CUT fixture and capture model tests
 
+import os
 import shutil
 import subprocess
 import sys
@@ -44,11 +45,16 @@ def require_tool(name):
 def compile_tb(name, params, sources):
     require_tool("iverilog")
     output = work_dir() / f"{name}.vvp"
-    command = ["iverilog", "-g2005", "-s", "tb_cut_scan", "-o", str(output), f"-I{CUT_DIR}"]
+
+    # Compile under a name of this process and rename, because tests on other workers
+    # may compile and run the same configuration at the same time
+    partial = output.with_suffix(f".{os.getpid()}.vvp")
+    command = ["iverilog", "-g2005", "-s", "tb_cut_scan", "-o", str(partial), f"-I{CUT_DIR}"]
     for key, value in params.items():
         command.append(f"-Ptb_cut_scan.{key}={value}")
     command += [str(s) for s in sources]
     subprocess.run(command, check=True)
+    os.replace(partial, output)
     return output
 
 

@@ -9,6 +9,8 @@ from pathlib import Path
 
 import numpy as np
 
+from dv.common.locks import exclusive
+
 ZERO = 0
 ONE = 1
 X = 2
@@ -194,13 +196,14 @@ def synthesize(name, commands, sources):
     netlist = directory / f"{name}_netlist.v"
     stamp = directory / f"{name}_netlist.stamp"
     fingerprint = _fingerprint(sources, commands)
-    if netlist.exists() and stamp.exists() and stamp.read_text() == fingerprint:
-        return netlist
-    _log(f"synthesizing {name} with yosys")
-    started = time.time()
-    _run_yosys(commands, netlist, directory / f"{name}_netlist.log")
-    stamp.write_text(fingerprint)
-    _log(f"{name} netlist written in {time.time() - started:.1f} s")
+    with exclusive(directory / f"{name}_netlist.lock", f"[cut_sim] {name} netlist"):
+        if netlist.exists() and stamp.exists() and stamp.read_text() == fingerprint:
+            return netlist
+        _log(f"synthesizing {name} with yosys")
+        started = time.time()
+        _run_yosys(commands, netlist, directory / f"{name}_netlist.log")
+        stamp.write_text(fingerprint)
+        _log(f"{name} netlist written in {time.time() - started:.1f} s")
     return netlist
 
 
@@ -221,13 +224,20 @@ def sweep_cut_netlist(**params):
 def load_circuit(netlist):
     """Parse a netlist with kyupy, caching the circuit next to it."""
     import pickle
-    from kyupy import techlib, verilog
 
     netlist = Path(netlist)
     cache = netlist.with_suffix(".pickle")
-    if cache.exists() and cache.stat().st_mtime >= netlist.stat().st_mtime:
-        with open(cache, "rb") as handle:
-            return pickle.load(handle)
+    with exclusive(netlist.with_suffix(".pickle.lock"), f"[cut_sim] {netlist.name} parse"):
+        if cache.exists() and cache.stat().st_mtime >= netlist.stat().st_mtime:
+            with open(cache, "rb") as handle:
+                return pickle.load(handle)
+        return _parse_circuit(netlist, cache)
+
+
+def _parse_circuit(netlist, cache):
+    import pickle
+    from kyupy import techlib, verilog
+
     _log(f"parsing {netlist.name} with kyupy")
     started = time.time()
     library = techlib.TechLib(KYUPY_CELLS)
