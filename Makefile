@@ -71,7 +71,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test:
 	@echo "test: pytest over dv on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) -m pytest dv $(PYTEST_JOBS)
+	$(PYTHON) -m pytest dv $(PYTEST_JOBS) --durations=60
 
 # Merge the coverage that make test wrote, running the tests again only when it is missing
 .PHONY: coverage
