@@ -62,6 +62,16 @@ def model_dir(simulator, build_name, configuration):
     return build_root() / "sim" / simulator / "models" / f"{build_name}-{digest}"
 
 
+def record_time(message):
+    """Print a build or run time and add it to sim/times.log, because pytest-xdist shows
+    the output of passing tests nowhere."""
+    print(message, flush=True)
+    path = build_root() / "sim" / "times.log"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a") as log:
+        log.write(f"{time.strftime('%H:%M:%S')} {message}\n")
+
+
 def coverage_enabled():
     return os.environ.get("BDF_COVERAGE", "1") != "0"
 
@@ -170,6 +180,7 @@ def run_cocotb(
         parameters=parameters, build_args=build_args)
     build_dir = model_dir(simulator, build_name, configuration)
     runner = get_runner(simulator)
+    wait_start = time.time()
     with exclusive(build_dir.with_name(build_dir.name + ".lock"), f"[runner] {build_name} build"):
         build_start = time.time()
         runner.build(
@@ -182,8 +193,8 @@ def run_cocotb(
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
         )
-        print(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s",
-              flush=True)
+        record_time(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s "
+                    f"after waiting {build_start - wait_start:.0f} s")
 
     # Run the tests and require at least one result
     test_start = time.time()
@@ -198,8 +209,7 @@ def run_cocotb(
         test_dir=test_dir,
         timescale=("1ns", "1ps"),
     )
-    print(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s",
-          flush=True)
+    record_time(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s")
     test_count, failure_count = get_results(Path(results))
     assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
     assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"
