@@ -209,9 +209,10 @@ Parallel runs
 You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
 ``JOBS`` sets the jobs of ``make test``, ``make formal`` and ``make mutants`` at once. Every
 top-level group, re-run group and unit bench configuration is a pytest test of its own, and
-a worker is given the next one only when it is about to run out. The tests of ``dv/top``
-start first, then those of ``dv/units``, ``dv/targets`` and ``dv/cut``, because their
-simulations take longest, and the model tests fill the time that is left.
+a worker is given the next one only when it is about to run out. The groups of
+``dv/top/test_top.py`` start first, because the large build and its long run are the
+longest chain of the suite. The other tests of ``dv/top`` follow, then those of
+``dv/units``, ``dv/targets`` and ``dv/cut``, and the model tests fill the time that is left.
 
 ``run_cocotb`` in ``dv/common/runner.py`` builds each configuration once, into
 ``$BDF_BUILD_DIR/sim/<simulator>/models/<build>-<digest>``. The digest covers the sources,

@@ -11,17 +11,21 @@ import pytest
 DV_ROOT = Path(__file__).resolve().parent
 GROUPS_VARIABLE = "BDF_TEST_GROUPS"
 
-# Folders whose tests start first, because their simulations and model runs take longest.
-# Tests of other folders follow in collection order.
-FIRST_FOLDERS = ("top", "units", "targets", "cut")
+# Tests start in this order of files and folders, because the simulations and model runs
+# there take longest, and the large build of test_top.py is the longest of all. Tests of
+# other folders follow in collection order.
+FIRST = ("top/test_top.py", "top", "units", "targets", "cut")
 
 
-def folder_rank(item):
+def rank(item):
     try:
-        folder = Path(item.fspath).resolve().relative_to(DV_ROOT).parts[0]
+        path = Path(item.fspath).resolve().relative_to(DV_ROOT).as_posix()
     except ValueError:
-        return len(FIRST_FOLDERS)
-    return FIRST_FOLDERS.index(folder) if folder in FIRST_FOLDERS else len(FIRST_FOLDERS)
+        return len(FIRST)
+    for index, prefix in enumerate(FIRST):
+        if path == prefix or path.startswith(prefix + "/"):
+            return index
+    return len(FIRST)
 
 
 def shared_fixtures(item):
@@ -81,7 +85,7 @@ def pytest_unconfigure(config):
 
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(config, items):
-    items.sort(key=folder_rank)
+    items.sort(key=rank)
 
     # Write the groups from a worker, every worker collecting the same tests
     path = os.environ.get(GROUPS_VARIABLE)
