@@ -103,13 +103,16 @@ def pytest_xdist_make_scheduler(config, log):
 
     class GroupScheduling(LoadScopeScheduling):
         groups = None
+        from_tail = {}
 
         def _split_scope(self, nodeid):
             if self.groups is None:
                 self.groups = json.loads(Path(os.environ[GROUPS_VARIABLE]).read_text())
             return self.groups.get(nodeid, nodeid)
 
-        # A worker runs a test once it holds the next one, so one test stays queued
+        # A worker runs a test only once it holds the next one, and that next one waits for
+        # the whole of the running test. Give every worker the head and the tail of the
+        # queue by turns, so that a long group waits only behind a short test.
         def _reschedule(self, node):
             if node.shutting_down:
                 return
@@ -118,6 +121,11 @@ def pytest_xdist_make_scheduler(config, log):
                 return
             if self._pending_of(self.assigned_work[node]) > 1:
                 return
+            # The first group of every worker comes from the head
+            from_tail = self.from_tail.get(node, True)
+            if from_tail:
+                self.workqueue.move_to_end(next(reversed(self.workqueue)), last=False)
+            self.from_tail[node] = not from_tail
             self._assign_work_unit(node)
 
     return GroupScheduling(config, log)
