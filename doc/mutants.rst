@@ -22,9 +22,9 @@ rows whose status is ``ci`` and then ``dv/mutants/proofs/prove.py`` on the rows 
 status is ``equivalent`` (see `Equivalence proofs`_). For each ``ci`` row, ``run.py``
 copies ``rtl/``, ``dv/`` and ``pytest.ini`` into ``$BDF_BUILD_DIR/mutants/<id>/``,
 applies the row there and runs the row's test with pytest. Rows run in parallel, one per
-core that ``nproc`` reports by default (``MUTANT_JOBS``). You can pick rows with ``--ids``, the number of
-parallel rows with ``-j`` and the wall-clock limit per row with ``--timeout`` (900 s by
-default). With ``--test`` the picked rows run against another pytest node, which is how
+core that ``nproc`` reports by default (``MUTANT_JOBS``). You can pick rows with
+``--ids``, the number of parallel rows with ``-j`` and the wall-clock limit per row with
+``--timeout`` (900 s by default). With ``--test`` the picked rows run against another pytest node, which is how
 you look for the narrowest test that kills a row. Each row leaves ``pytest.log`` in its
 folder.
 

@@ -423,7 +423,7 @@ Results
 -------
 
 ``make coverage`` gave these figures on the committed RTL and tests, from the data that
-``pytest dv/units dv/top`` wrote (at most two simulations at a time, ``BDF_TOP_JOBS=1``).
+``make test`` wrote in a clean-clone ``.ci/run`` on four pytest-xdist workers.
 The four-state builds run in Icarus and write no coverage data, so they are not merged.
 
 .. list-table::
@@ -435,84 +435,78 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - Branches
      - Target
    * - ``small``
-     - 32
-     - 99.7% (302 of 303)
-     - 98.5% (382 of 388)
+     - 34
+     - 100.0% (306 of 306)
+     - 99.5% (390 of 392)
      - 90%, met
    * - ``units``
-     - 13
+     - 15
      - 96.4% (133 of 138)
-     - 94.8% (146 of 154)
+     - 95.5% (147 of 154)
      - none
    * - ``large``
      - 1
-     - 72.6% (220 of 303)
-     - 67.6% (265 of 392)
+     - 72.9% (223 of 306)
+     - 68.9% (273 of 396)
      - none
    * - ``reference``
      - 1
-     - 72.9% (221 of 303)
-     - 68.8% (267 of 388)
+     - 72.9% (223 of 306)
+     - 68.6% (269 of 392)
      - none
    * - ``reference_cut``
      - 1
-     - 71.6% (217 of 303)
-     - 68.6% (266 of 388)
+     - 71.6% (219 of 306)
+     - 68.6% (269 of 392)
      - none
    * - ``two_cells``
      - 1
-     - 70.2% (210 of 299)
-     - 65.6% (252 of 384)
+     - 70.2% (212 of 302)
+     - 66.0% (256 of 388)
      - none
    * - ``long_chains``
      - 1
-     - 71.0% (215 of 303)
-     - 67.8% (263 of 388)
+     - 70.9% (217 of 306)
+     - 67.6% (265 of 392)
      - none
    * - ``wide``
      - 2
-     - 72.9% (221 of 303)
-     - 69.6% (273 of 392)
+     - 72.9% (223 of 306)
+     - 69.4% (275 of 396)
      - none
    * - ``narrow_ring``
      - 1
-     - 72.8% (219 of 301)
-     - 68.1% (263 of 386)
+     - 72.7% (221 of 304)
+     - 68.2% (266 of 390)
      - none
    * - ``middle``
      - 1
-     - 71.9% (218 of 303)
-     - 67.3% (261 of 388)
+     - 71.9% (220 of 306)
+     - 67.3% (264 of 392)
      - none
    * - ``rerun_large``
      - 1
-     - 83.2% (252 of 303)
-     - 78.8% (309 of 392)
+     - 83.3% (255 of 306)
+     - 79.5% (315 of 396)
      - none
    * - ``rerun_two_cells``
      - 1
-     - 80.9% (242 of 299)
-     - 75.3% (289 of 384)
+     - 81.1% (245 of 302)
+     - 76.0% (295 of 388)
      - none
    * - ``rerun_odd_groups``
      - 1
-     - 82.7% (249 of 301)
-     - 78.5% (303 of 386)
+     - 82.9% (252 of 304)
+     - 79.2% (309 of 390)
      - none
    * - ``all``
-     - 42
-     - 99.7% (302 of 303)
-     - 98.5% (386 of 392)
+     - 46
+     - 100.0% (306 of 306)
+     - 99.5% (394 of 396)
      - 90%, met
 
-All 91 listed cover points were hit, the nine diagnostic re-run points included. The data
-of failing runs is merged like any other, and three of the runs stopped early on a
-failed bound assertion: the TAP tests (``dv/top/test_jtag.py``) and
-``RerunDiagnosisTest`` on ``bridge_done_to_waiting``, and ``RerunAbortTest`` on
-``exit_abort_bounded``. Five of the seven missed branches and lines follow from that:
-the bridge and segment branches of ``rtl/bdf_ijtag.v``, ``rtl/bdf_jtag_bridge_clk.v``
-and ``rtl/bdf_jtag_bridge_tck.v``, and the raw unload that ends on a pending abort in
-``rtl/bdf_shift_ctrl.v``. The other two are the re-read of a golden write step that a
+All 91 listed cover points were hit, the nine diagnostic re-run points included. Every
+line was reached, and the two missed branches are the re-read of a golden write step that a
 prefetch has stalled (``rtl/bdf_regfile_golden.v``), which is not expected to be
 reachable because writes are refused from START on and a prefetch only comes in a
 session, and the ``else`` of the start test in the idle step of ``rtl/bdf_seq_rerun.v``,
