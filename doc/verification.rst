@@ -204,6 +204,47 @@ expected failures in ``dv/top/test_rerun.py``):
        but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
        cycles. The checker needs a re-run allowance, which has not been made.
 
+Parallel runs
+-------------
+
+``make test`` runs pytest with pytest-xdist, one worker per core that ``nproc`` reports.
+You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
+``JOBS`` sets the jobs of ``make test``, ``make formal`` and ``make mutants`` at once. Every
+top-level group, re-run group and unit bench configuration is a pytest test of its own, and
+a worker is given the next one only when it is about to run out. The groups of
+``dv/top/test_top.py`` start first, because the large build and its long run are the
+longest chain of the suite. The other tests of ``dv/top`` follow, then those of
+``dv/units``, ``dv/targets`` and ``dv/cut``, and the model tests fill the time that is left.
+
+``run_cocotb`` in ``dv/common/runner.py`` builds each configuration once, into
+``$BDF_BUILD_DIR/sim/<simulator>/models/<build>-<digest>``. The digest covers the sources,
+include folders, parameters, defines and build options, so two test modules that use the
+same configuration (``test_top.py`` and ``test_jtag.py`` on the small build, for example)
+share one model. A lock file beside the folder lets one worker build while the others
+that need the model wait, and Verilator then finds the model up to date. Each simulation
+runs in a folder of its own, ``sim/<simulator>/<module>/<build>/<run>``, and writes its
+coverage counters to ``coverage/<module>/<build>/<run>.dat``. The run name is the
+``run_name`` argument, or the test names joined by ``+`` when it is not given. Two
+simulations that can run at the same time must differ in module, build or run name.
+
+Tests that use one module or session fixture are sent to one worker, which runs the
+fixture once, and ``pytest.mark.xdist_group`` keeps other tests together in the same way.
+pytest-xdist prints the group after ``@`` in the test id of such tests (for example
+``test_jtag[BridgeReadTest]@jtag_results``). To select one, give the id without it.
+
+A new test group of the top level is written like ``dv/top/test_top.py``:
+
+- Each simulation is one pytest test, parametrized by the group name, which calls
+  ``run_build`` with ``run_name`` set to the group name. Groups that run the same tests on
+  the same build would otherwise share a folder and a coverage file.
+- Groups of one build share its model without further work. A build that takes long
+  should be the first group in the table, so that its model is started early.
+- Several pytest tests that read the results of one simulation get it from a module
+  fixture, or carry one ``pytest.mark.xdist_group`` name and keep the results in a module
+  cache, as ``dv/top/test_rerun.py`` does.
+- ``dv/cover/report.py`` lists the coverage files that it expects, so a new module is
+  added there.
+
 Invariants
 ==========
 
@@ -383,7 +424,7 @@ Results
 -------
 
 ``make coverage`` gave these figures on the committed RTL and tests, from the data that
-``pytest dv/units dv/top`` wrote (at most two simulations at a time, ``BDF_TOP_JOBS=1``).
+``make test`` wrote in a clean-clone ``.ci/run`` on four pytest-xdist workers.
 The four-state builds run in Icarus and write no coverage data, so they are not merged.
 
 .. list-table::
@@ -395,84 +436,78 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - Branches
      - Target
    * - ``small``
-     - 32
-     - 99.7% (302 of 303)
-     - 98.5% (382 of 388)
+     - 34
+     - 100.0% (306 of 306)
+     - 99.5% (390 of 392)
      - 90%, met
    * - ``units``
-     - 13
+     - 15
      - 96.4% (133 of 138)
-     - 94.8% (146 of 154)
+     - 95.5% (147 of 154)
      - none
    * - ``large``
      - 1
-     - 72.6% (220 of 303)
-     - 67.6% (265 of 392)
+     - 72.9% (223 of 306)
+     - 68.9% (273 of 396)
      - none
    * - ``reference``
      - 1
-     - 72.9% (221 of 303)
-     - 68.8% (267 of 388)
+     - 72.9% (223 of 306)
+     - 68.6% (269 of 392)
      - none
    * - ``reference_cut``
      - 1
-     - 71.6% (217 of 303)
-     - 68.6% (266 of 388)
+     - 71.6% (219 of 306)
+     - 68.6% (269 of 392)
      - none
    * - ``two_cells``
      - 1
-     - 70.2% (210 of 299)
-     - 65.6% (252 of 384)
+     - 70.2% (212 of 302)
+     - 66.0% (256 of 388)
      - none
    * - ``long_chains``
      - 1
-     - 71.0% (215 of 303)
-     - 67.8% (263 of 388)
+     - 70.9% (217 of 306)
+     - 67.6% (265 of 392)
      - none
    * - ``wide``
      - 2
-     - 72.9% (221 of 303)
-     - 69.6% (273 of 392)
+     - 72.9% (223 of 306)
+     - 69.4% (275 of 396)
      - none
    * - ``narrow_ring``
      - 1
-     - 72.8% (219 of 301)
-     - 68.1% (263 of 386)
+     - 72.7% (221 of 304)
+     - 68.2% (266 of 390)
      - none
    * - ``middle``
      - 1
-     - 71.9% (218 of 303)
-     - 67.3% (261 of 388)
+     - 71.9% (220 of 306)
+     - 67.3% (264 of 392)
      - none
    * - ``rerun_large``
      - 1
-     - 83.2% (252 of 303)
-     - 78.8% (309 of 392)
+     - 83.3% (255 of 306)
+     - 79.5% (315 of 396)
      - none
    * - ``rerun_two_cells``
      - 1
-     - 80.9% (242 of 299)
-     - 75.3% (289 of 384)
+     - 81.1% (245 of 302)
+     - 76.0% (295 of 388)
      - none
    * - ``rerun_odd_groups``
      - 1
-     - 82.7% (249 of 301)
-     - 78.5% (303 of 386)
+     - 82.9% (252 of 304)
+     - 79.2% (309 of 390)
      - none
    * - ``all``
-     - 42
-     - 99.7% (302 of 303)
-     - 98.5% (386 of 392)
+     - 46
+     - 100.0% (306 of 306)
+     - 99.5% (394 of 396)
      - 90%, met
 
-All 91 listed cover points were hit, the nine diagnostic re-run points included. The data
-of failing runs is merged like any other, and three of the runs stopped early on a
-failed bound assertion: the TAP tests (``dv/top/test_jtag.py``) and
-``RerunDiagnosisTest`` on ``bridge_done_to_waiting``, and ``RerunAbortTest`` on
-``exit_abort_bounded``. Five of the seven missed branches and lines follow from that:
-the bridge and segment branches of ``rtl/bdf_ijtag.v``, ``rtl/bdf_jtag_bridge_clk.v``
-and ``rtl/bdf_jtag_bridge_tck.v``, and the raw unload that ends on a pending abort in
-``rtl/bdf_shift_ctrl.v``. The other two are the re-read of a golden write step that a
+All 91 listed cover points were hit, the nine diagnostic re-run points included. Every
+line was reached, and the two missed branches are the re-read of a golden write step that a
 prefetch has stalled (``rtl/bdf_regfile_golden.v``), which is not expected to be
 reachable because writes are refused from START on and a prefetch only comes in a
 session, and the ``else`` of the start test in the idle step of ``rtl/bdf_seq_rerun.v``,
@@ -489,7 +524,7 @@ Formal proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` with ``dv/formal/run.py``,
-two at a time. Each proof elaborates a few units at small sizes inside a wrapper that
+one per core that ``nproc`` reports (``FORMAL_JOBS``). Each proof elaborates a few units at small sizes inside a wrapper that
 drives their inputs the way the rest of the block does, and checks immediate assertions
 of one expression each. Yosys reads the RTL with ``read_slang``. The target fails on any
 result other than PASS, so a time-out, an undecided proof and a tool error are failures.
