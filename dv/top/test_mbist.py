@@ -36,7 +36,8 @@ def run_group(name):
     build_name, tests = GROUPS[name]
     results, outcome = run_build(
         f"[test_mbist] {name}:", TOPLEVEL, TEST_MODULE, BUILDS[build_name], tests,
-        plusargs=[f"+bdf_group={name}"], verilator_seed=verilator_seed_for(TEST_MODULE, name))
+        plusargs=[f"+bdf_group={name}"], verilator_seed=verilator_seed_for(TEST_MODULE, name),
+        run_name=name)
     failures = [f"{test}: {results.get(test) or 'no result'}" for test in tests
                 if results.get(test) is not None or test not in results]
     assert outcome == "passed" and not failures, \
