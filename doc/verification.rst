@@ -204,6 +204,67 @@ expected failures in ``dv/top/test_rerun.py``):
        but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
        cycles. The checker needs a re-run allowance, which has not been made.
 
+Memory BIST tests
+-----------------
+
+Every build of ``dv/top`` places one ``bdf_mbist_collar`` around one behavioural SRAM
+(``dv/cut/bdf_tb_sram.v``) for each memory, clocked from the memory's domain clock, with
+the collars chained from ``mbist_chain_si`` to ``mbist_chain_so``. The SRAM holds up to
+eight injectable faults in the descriptor format of ``dv/model/mbist_sram.py`` and flags
+any access with X or out-of-range inputs. The model runs the same session on its own
+SRAM models and gives the whole bus stream with its cycle offsets, every chain bit in
+both directions, the read and write count of every memory, every window word, the
+applied repair of every collar, the result records, ``STICKY`` and ``irq``. The
+testbench compares all of them. The memory builds are tabled in ``dv/top/builds.py``;
+between them they reach both ends of every memory parameter range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``KeyOnRunTest``
+     - a memory session with repair on every memory with planted faults, then logic
+       sessions and the exit, every window, record, status bit and ``irq``, and the
+       repaired memories read back correctly through the functional ports in mission mode
+   * - ``RepairCasesTest``, ``ReviewMapTest``
+     - rows only, columns only, mixed, spares exhausted, failed after repair, and the
+       sixteen-bit map with bit lines 3 and 9 and row 200 stuck
+   * - ``RepairLoadTest``, ``RepairKeptTest``
+     - repair load from window words, then a test with repair and a new fault; two repair
+       sessions in one run; a second run without a cold reset; the repair kept through
+       the functional reset and cleared by ``rst_n``
+   * - ``StoppedDomainTest``
+     - one memory selected with unselected collars in stopped domains before and after it,
+       for a test and a repair load, every window and every domain's pulses
+   * - ``PassLengthTest``, ``FailEveryCycleTest``
+     - pass length of the smallest memory alone and of a mixed set at ``MBIST_PIPE`` 1
+       and 2; a stuck column failing every read of a whole pass
+   * - ``FaultClassTest``
+     - each fault class of the specification's table detected or missed as stated
+   * - ``MemoryConfigTest``, ``CheckOrderTest``
+     - configuration codes 5, 16, 17 and 18 in their order, with no CUT-side change
+   * - ``KeyAbortTest``, ``TapKeyAbortTest``, ``TimeoutAbortTest``, ``MemoryAbortTest``
+     - ABORT over APB and the bridge and the timeout in the test pass, the verify pass, the
+       chain shift and a repair load: bus to NOP, session end, exit, windows word by word
+       old or new, applied repair, records
+   * - ``ColdResetTest``, ``MemoryResetTest``, ``TapResetAbortTest``
+     - ``rst_n`` in mid-pass and mid-shift, ``trst_n`` and a TAP reset of TAP-started and
+       APB-started memory runs, each with an access on each port in the first cycle after
+   * - ``LockedWriteTest``, ``MemoryLockTest``, ``TapWindowTest``, ``MemoryTapTest``
+     - writes refused by the lock during a memory session; memory sessions programmed and
+       started over the TAP, windows read through SIB 7
+   * - ``MemorySmokeTest``
+     - a test with repair on every memory of the sweep builds
+
+``dv/units/mbist_collar`` runs random fault maps through the collar at five spare mixes
+and every ``COL_MUX`` and read latency, with the allocation taken from
+``dv/model/mbist_bira.py``. ``dv/units/mbist_ctrl`` checks the controller's operation
+stream, pass length, run domains, session end, aborts and chain master at two sizes and
+two ``MBIST_PIPE`` values against the specification. ``dv/model/test_mbist_allocation.py``
+compares the allocation rule with a brute-force optimal allocation (the full set with
+``BDF_MBIST_EXHAUSTIVE=1``, a part of it in ``make test``).
+
 Parallel runs
 -------------
 
