@@ -106,14 +106,28 @@ Run `bash .ci/run`. It creates `.venv` with the pinned Python packages of
 eqy, `yosys-abc`, Icarus Verilog and Verible must be on `PATH`. kyupy 0.0.6 needs
 Python 3.12 or newer, so the script uses Python 3.12.
 
-| Target | What it runs | Time on a shared, loaded eight-core machine |
-| --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds | 7 s |
-| `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | 7 s |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters | 46 min (clean clone, at low priority beside a layout run) |
-| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | not timed on its own |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 51 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 13 min 28 s (9 min for the rows, 4 min 30 s for the proofs) |
+`make test`, `make formal` and `make mutants` run one job per core that `nproc` reports.
+`JOBS` sets another number for all three, and `TEST_JOBS`, `FORMAL_JOBS`, `MUTANT_JOBS` and
+`MUTANT_PROOF_JOBS` set one each. The tests run on pytest-xdist workers, and each simulator
+build is compiled once for every test that uses it (Parallel runs in the verification
+document).
+
+The times below come from clean-clone runs of `.ci/run` with an empty `HOME`, pinned with
+`taskset` to four and to two cores of a shared eight-core machine whose other jobs kept
+the load average between 15 and 45, so both runs got much less than their cores. The
+`large` group of `dv/top/test_top.py`, whose simulation sets the length of `make test`,
+got 10 min of CPU time in its first 36 min in the four-core run. No run on an idle
+machine or on eight cores has been timed.
+
+| Target | What it runs | Four cores | Two cores |
+| --- | --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang on both builds | about 10 s with `make elab` | about 25 s with `make elab` |
+| `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters | 48 min 46 s | 94 min 52 s |
+| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | about 15 s | about 15 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 3 min 17 s | 3 min 45 s |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | MUT2 |
+| `.ci/run` | all of the above, with the creation of `.venv` | 64 min 28 s | TOTAL2 |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (95 min for the small build and 107 min for the reduced large build on
