@@ -121,7 +121,7 @@ def pytest_xdist_make_scheduler(config, log):
                 return
             if self._pending_of(self.assigned_work[node]) > 1:
                 return
-            # The first group of every worker comes from the head
+            # The base class took the first group of every worker from the head
             from_tail = self.from_tail.get(node, True)
             if from_tail:
                 self.workqueue.move_to_end(next(reversed(self.workqueue)), last=False)
