@@ -126,8 +126,8 @@ machine or on eight cores has been timed.
 | `make test` | model, table, fixture, unit and top-level tests with coverage counters | 48 min 46 s | 94 min 52 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | about 15 s | about 15 s |
 | `make formal` | SymbiYosys proofs of `dv/formal` | 3 min 17 s | 3 min 45 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | MUT2 |
-| `.ci/run` | all of the above, with the creation of `.venv` | 64 min 28 s | TOTAL2 |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
+| `.ci/run` | all of the above, with the creation of `.venv` | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (95 min for the small build and 107 min for the reduced large build on
