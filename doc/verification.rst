@@ -227,8 +227,7 @@ simulations that can run at the same time must differ in module, build or run na
 
 Tests that use one module or session fixture are sent to one worker, which runs the
 fixture once, and ``pytest.mark.xdist_group`` keeps other tests together in the same way.
-pytest-xdist prints the group after ``@`` in the test id of such tests (for example
-``test_jtag[BridgeReadTest]@jtag_results``). To select one, give the id without it.
+The groups are read by ``dv/conftest.py``, and the test ids stay as they are.
 
 A new test group of the top level is written like ``dv/top/test_top.py``:
 
