@@ -323,7 +323,7 @@ The figures are kept per build and merged as follows. The target is 90% of the l
      - Runs merged
      - Target
    * - ``small``
-     - the top-level, TAP and re-run tests on ``rtl/bdf_lbist_small.f`` (testbench builds ``small``, ``small_cpu``, ``unequal`` and ``rerun_small``) and the unit benches
+     - the top-level, TAP, re-run and memory BIST tests on ``rtl/bdf_lbist_small.f`` (testbench builds ``small``, ``small_cpu``, ``unequal``, ``rerun_small`` and ``small_pipe2``) and the unit benches
      - 90%
    * - ``units``
      - the unit benches of ``dv/units`` alone
@@ -335,22 +335,29 @@ The figures are kept per build and merged as follows. The target is 90% of the l
      - every run above
      - 90%
 
-Exclusions are listed in ``dv/cover/exclusions``, one line each with the file, the
-source text of the excluded line and the reason. A line that opens a function stands for
-the whole function, and ``*`` for the whole file. An entry that matches no point fails the
+Exclusions are listed in ``dv/cover/exclusions``, one line each with the file, the source
+text of the excluded line and the reason. A line that opens a function stands for the
+whole function, and ``*`` for the whole file. An entry that matches no point fails the
 report, so an entry cannot outlive its line. The present entries are the constant
 functions that compute localparams (the polynomial and phase shifter tables, the
-compactor columns, the injection points and the register masks), which run only at
-elaboration, and the ``default`` item of the sequencer state case, which no state
-reaches. The report also writes every missed point of each figure to
-``$BDF_BUILD_DIR/coverage/missed``.
+compactor columns, the injection points, the register and result window masks, the memory
+BIST algorithm table, the memory table check and the collar's odd bit mask), which run
+only at elaboration, the ``default`` item of the sequencer state case, which no state
+reaches, and the start address of a downward first element in ``rtl/bdf_mbist_ctrl.v``,
+because the first element of every algorithm sweeps upwards. The report also writes every
+missed point of each figure to ``$BDF_BUILD_DIR/coverage/missed``, and
+``dv/cover/report.py --per-file`` prints the figures of each source file of the ``all``
+figure.
 
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in two bound checkers.
+The cover points are ``cover property`` statements in four bound checkers.
 ``bdf_seq_cover`` is bound to ``bdf_seq`` in the top level and in the sequencer bench, and
-``bdf_top_cover`` to ``bdf_lbist_top``. The points are judged over every run together, and
+``bdf_top_cover`` to ``bdf_lbist_top``. ``bdf_mbist_cover`` is bound to ``bdf_mbist_ctrl``
+and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the top level and in the
+two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``). A collar point counts the
+hits of every collar instance together. The points are judged over every run together, and
 ``dv/cover/cover_points`` lists the names that must be hit at least once. A listed
 point that is missing from the data, a point with no hits and a point that is not listed
 all fail the report. A new session mode adds its three DIV points to the checker and to
@@ -370,13 +377,23 @@ the list.
    * - corner cases
      - reseed and interval end in one window, an abort arriving during a capture pulse, a TAP reset aborting a session, a capture on the build with one chain of two cells, an unload with every chain masked, a capture with a domain left out, and one with a domain left out while at least two capture
    * - configuration errors
-     - each code from 1 to 15
+     - each code from 1 to 18
    * - abort
      - an abort arriving in the configuration check, test entry, session setup, lead-in, load, capture window and tail, an ABORT key ignored in the exit handshake, an abort taking effect at each of the two decision points, and the ABORT key, timeout and TAP reset sources
    * - exit handshake
      - normal release, handshake timeout, release after a timeout, and ``rst_n`` during the handshake
    * - diagnostic re-run
      - an abort arriving in a raw unload and in the fast-forward, a re-run of an interval that starts on a reseed after pattern 0 (its fast-forward takes no step), and a ``chan_strobe`` of a raw unload with ``chan_in`` data on a channel at or above ``NUM_CHAINS`` (builds with more channels than chains)
+   * - memory sessions
+     - a test, a test with repair and a repair load run to their end, a test pass of each algorithm, a READ or WRITE with each background, and an UPDATE on the bus
+   * - memory aborts
+     - an abort taking effect in a pass, in a chain shift, and in the first shift of a repair load
+   * - collar bus
+     - a selected collar idling on an address beyond its depth, a SHIFT reaching an unselected collar, and a test fail arriving with the fail count at 65535
+   * - collar status
+     - each status from 1 to 5 reached
+   * - allocation rule
+     - a row must-repair, a column must-repair, a full pending table, a pending entry resolved at PASS_END to a spare row and to spare columns, and an overflow in a pass and in the resolution
 
 Results
 -------

@@ -20,4 +20,7 @@ rtl/sva/bdf_mbist_collar_checker.sv
 rtl/sva/bdf_mbist_collar_bind.sv
 rtl/sva/bdf_mbist_bus_checker.sv
 rtl/sva/bdf_mbist_ctrl_bind.sv
+rtl/sva/bdf_mbist_cover.sv
+rtl/sva/bdf_mbist_collar_cover.sv
+rtl/sva/bdf_mbist_cover_bind.sv
 rtl/sva/bdf_bind.sv

@@ -13,7 +13,7 @@ if str(REPO_ROOT) not in sys.path:
     sys.path.insert(0, str(REPO_ROOT))
 
 from dv.common.runner import build_root  # noqa: E402
-from dv.top import test_jtag, test_rerun, test_top  # noqa: E402
+from dv.top import test_jtag, test_mbist, test_mbist_resets, test_rerun, test_top  # noqa: E402
 from dv.top.builds import BUILDS, TOPLEVEL  # noqa: E402
 
 TARGET_PERCENT = 90.0
@@ -25,7 +25,7 @@ CODE_TYPES = ("line", "branch")
 KIND_NAMES = {"line": "lines", "branch": "branches"}
 
 # Top-level builds of the small file list, which the small figure merges
-SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small")
+SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small", "small_pipe2")
 
 # Figures held to the target, the others are printed for information
 TARGET_SETS = ("small", "all")
@@ -51,6 +51,10 @@ def expected_runs():
         top_file("jtag_tests", test_jtag.BUILD_NAME, test_jtag.TESTS))
     for build_name, tests in test_rerun.GROUPS.values():
         runs.setdefault(build_name, []).append(top_file("rerun_tests", build_name, tests))
+    for suite in (test_mbist, test_mbist_resets):
+        module = suite.TEST_MODULE.rsplit(".", 1)[-1]
+        for build_name, tests in suite.GROUPS.values():
+            runs.setdefault(build_name, []).append(top_file(module, build_name, tests))
     return runs
 
 
@@ -245,7 +249,20 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report_set(name, files, exclusions, sources, used):
+def print_files(name, merged):
+    """Print the line and branch figures of each source file of a set."""
+    by_file = {}
+    for (path, _, _, kind, _), hit in merged.items():
+        figures = by_file.setdefault(path, {kind: [0, 0] for kind in CODE_TYPES})
+        figures[kind][0] += int(hit)
+        figures[kind][1] += 1
+    for path in sorted(by_file):
+        cells = ", ".join(f"{KIND_NAMES[kind]} {percent(hit, total):.1f}% ({hit} of {total})"
+                          for kind, (hit, total) in by_file[path].items())
+        print(f"[coverage] {name:12s} {path}: {cells}", flush=True)
+
+
+def report_set(name, files, exclusions, sources, used, per_file=False):
     """Print the figures of one set and return its failures and its points."""
     failures = []
     files = [path for path in files if path.is_file()]
@@ -271,6 +288,8 @@ def report_set(name, files, exclusions, sources, used):
         verdict = f", target {TARGET_PERCENT:g}%: " + ("fail" if low else "pass")
         failures += [f"{name}: {kind} coverage under {TARGET_PERCENT:g}%" for kind in low]
     print(f"[coverage] {name:12s} {len(files):3d} runs, {cells}{verdict}", flush=True)
+    if per_file:
+        print_files(name, merged)
 
     # List the missed points of the set
     missed = sorted(key for key, hit in merged.items() if not hit)
@@ -285,6 +304,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check-data", action="store_true",
                         help="only check that every run wrote fresh coverage data")
+    parser.add_argument("--per-file", action="store_true",
+                        help="also print the figures of every source file of the all set")
     args = parser.parse_args()
 
     sets, problems = collect()
@@ -312,7 +333,8 @@ def main():
     order = ["small", "units"] + sorted(set(sets) - {"small", "units", "all"}) + ["all"]
     points_all = []
     for name in order:
-        set_failures, points = report_set(name, sets[name], exclusions, sources, used)
+        set_failures, points = report_set(name, sets[name], exclusions, sources, used,
+                                          per_file=args.per_file and name == "all")
         failures += set_failures
         if name == "all":
             points_all = points

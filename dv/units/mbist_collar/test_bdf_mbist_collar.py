@@ -679,6 +679,40 @@ async def collar_fail_count_saturates(dut):
     progress(f"{len(fails)} fails counted as {bench.expected.fail_count}")
 
 
+@cocotb.test()
+async def collar_resolution_overflow(dut):
+    """More pending rows than spares, so the resolution at PASS_END runs out of spares."""
+    rng = random.Random(SEED + 6)
+    bench = CollarBench(dut, rng)
+    rows_total = bench.depth >> bench.mux_width
+    count = bench.spare_rows + bench.spare_cols + 1
+    assert bench.spare_rows >= 2 and bench.spare_cols >= 1 and bench.width >= count, \
+        "the map needs two spare rows, a spare column and a bit per failing row"
+    await bench.start()
+    dut.test_en.value = 1
+    dut.sel.value = 1
+
+    # Stick one cell at 1 per row, each on its own bit, so MATS+ fails once per row
+    rows = sorted(rng.sample(range(rows_total), count))
+    faults = {}
+    for bit, row in enumerate(rows):
+        address = (row << bench.mux_width) | rng.randrange(bench.mux)
+        faults[address] = (1 << bit, 1 << bit)
+    await bench.set_faults(faults)
+    fails, _, model = await bench.session(True, "MATS+", [0])
+
+    # Check that the model overflows in the resolution only
+    during = BiraModel(bench.spare_rows, bench.spare_cols)
+    for address, bits, _, _ in fails:
+        during.fail(address >> bench.mux_width, bits)
+    assert not during.overflow, "the map overflows during the pass"
+    assert model.overflow, "the map does not overflow in the resolution"
+    await bench.check_window(f"{count} single-cell rows")
+    assert bench.expected.status == STATUS_UNREPAIRABLE
+    progress(f"rows {rows} pending, resolution overflow, "
+             f"{describe_spares(bench.expected.applied)}")
+
+
 def collar_tests(name, params):
     """Tests that apply to a configuration."""
     if name in SATURATION_CONFIGS:
@@ -688,6 +722,8 @@ def collar_tests(name, params):
         tests.append("collar_repair_kept")
     if (params["SPARE_ROWS"], params["SPARE_COLS"]) == (1, 2) and params["DATA_WIDTH"] >= 10:
         tests.append("collar_review_map")
+    if params["SPARE_ROWS"] >= 2 and params["SPARE_COLS"] >= 1:
+        tests.append("collar_resolution_overflow")
     return tests
 
 
@@ -704,6 +740,9 @@ def run_collar(name, **kwargs):
             rtl / "bdf_mbist_collar.v",
             rtl / "sva" / "bdf_mbist_collar_checker.sv",
             rtl / "sva" / "bdf_mbist_collar_bind.sv",
+            rtl / "sva" / "bdf_mbist_cover.sv",
+            rtl / "sva" / "bdf_mbist_collar_cover.sv",
+            rtl / "sva" / "bdf_mbist_cover_bind.sv",
             REPO_ROOT / "dv" / "units" / "mbist_collar" / "tb_mbist_collar.v",
         ],
         __name__,

@@ -356,6 +356,9 @@ SOURCES = [
     REPO_ROOT / "rtl" / "bdf_mbist_ctrl.v",
     REPO_ROOT / "rtl" / "sva" / "bdf_mbist_bus_checker.sv",
     REPO_ROOT / "rtl" / "sva" / "bdf_mbist_ctrl_bind.sv",
+    REPO_ROOT / "rtl" / "sva" / "bdf_mbist_cover.sv",
+    REPO_ROOT / "rtl" / "sva" / "bdf_mbist_collar_cover.sv",
+    REPO_ROOT / "rtl" / "sva" / "bdf_mbist_cover_bind.sv",
     REPO_ROOT / "dv" / "units" / "mbist_ctrl" / "tb_mbist_ctrl.v",
 ]
 
