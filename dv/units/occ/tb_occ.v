@@ -60,6 +60,7 @@ module tb_occ #(
   ) u_shift_ctrl (
       .clk                (tb_clk),
       .rst_n              (rst_n),
+      .mb_active          (1'b0),
       .seq_sess_start     (seq_sess_start),
       .seq_stop           (seq_stop),
       .seq_load_last      (1'b0),
@@ -104,6 +105,7 @@ module tb_occ #(
       .shift_pulse_early  (shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot (shift_capture_slot),
+      .mb_domains_run     ({NUM_DOMAINS{1'b0}}),
       .cut_clk            (cut_clk)
   );
 
@@ -113,6 +115,7 @@ module tb_occ #(
   ) u_shift_checker (
       .clk                (tb_clk),
       .rst_n              (rst_n),
+      .mb_active          (1'b0),
       .seq_sess_start     (seq_sess_start),
       .seq_scan_on        (seq_scan_on),
       .seq_div_sel        (seq_div_sel),
@@ -156,6 +159,7 @@ module tb_occ #(
       .shift_load_start(shift_load_start),
       .shift_raw_first (shift_raw_first),
       .shift_window_w0 (shift_window_w0),
+      .mb_domains_run  ({NUM_DOMAINS{1'b0}}),
       .occ_enable      (u_occ.occ_enable_q)
   );
 
