@@ -2,8 +2,7 @@
 
 import pytest
 
-from dv.common.runner import run_build, verilator_seed_for
-from dv.top.builds import BUILDS, TOPLEVEL
+from dv.top.groups import check_group, group_params
 
 TEST_MODULE = "dv.top.mbist_tests"
 
@@ -32,20 +31,6 @@ GROUPS = {
 KNOWN_FAILURES = {}
 
 
-def run_group(name):
-    build_name, tests = GROUPS[name]
-    results, outcome = run_build(
-        f"[test_mbist] {name}:", TOPLEVEL, TEST_MODULE, BUILDS[build_name], tests,
-        plusargs=[f"+bdf_group={name}"], verilator_seed=verilator_seed_for(TEST_MODULE, name),
-        run_name=name)
-    failures = [f"{test}: {results.get(test) or 'no result'}" for test in tests
-                if results.get(test) is not None or test not in results]
-    assert outcome == "passed" and not failures, \
-        f"{name}: " + ("; ".join(failures) or f"simulation {outcome}")
-
-
-@pytest.mark.parametrize("group", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name]))
-    if name in KNOWN_FAILURES else name for name in GROUPS])
+@pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES))
 def test_mbist(group):
-    run_group(group)
+    check_group("test_mbist", TEST_MODULE, GROUPS, group)

@@ -5,14 +5,15 @@ Verilog-2005. It loads the scan chains of a circuit under test (CUT) from a rese
 ring-generator PRPG through a phase shifter, captures at speed in up to eight clock
 domains, masks and compacts the responses into a MISR, and compares interval signatures
 with golden values on chip. A failing interval can be re-run with every captured cell
-unloaded raw to the tester. A safety CPU runs it over APB4, and a tester can run all of
-it over JTAG. Every structural size is a parameter, and the block ships as a large and a
+unloaded raw to the tester. The same sessions also test the CUT's embedded SRAMs at speed
+and repair them with their spare rows and columns. A safety CPU runs it over APB4, and a
+tester can run all of it over JTAG. Every structural size is a parameter, and the block ships as a large and a
 small build.
 
-This is release 1.0. Every feature below is in the RTL and tested at the top level,
-both builds pass the layout checks of `make pnr` (the large build at reduced sizes),
-and the known issues at the end list every target that is missed and every limit that
-is known.
+This is release 1.0 with memory BIST and repair added. Every feature below is in the RTL
+and tested at the top level, and the known issues at the end list every target that is
+missed and every limit that is known, including what the layout and timing runs of the
+memory BIST do and do not show.
 
 ```
               APB4                          tester channels
@@ -21,10 +22,11 @@ is known.
         | bdf_apb_slave|--->|bdf_regfile|<-- golden RAM (bdf_ram_1p)
         +--------------+    +-----+-----+        |
                                   | session fields, seeds, goldens
-                            +-----+-----+
-                            |  bdf_seq  |--- rst_req / rst_ack
-                            +-----+-----+
-                                  |
+                            +-----+-----+      +----------------+  mbist_cmd_*, mbist_mem_sel
+                            |  bdf_seq  |----->| bdf_mbist_ctrl |---------------------------+
+                            +-----+-----+      +----------------+<-- mbist_chain_so        |
+                                  |  rst_req / rst_ack          bdf_mbist_collar around    |
+                                  |                             each SRAM, in the CUT  <---+
                          +--------+--------+
                          | bdf_shift_ctrl  |--- cut_se, chan_strobe
                          +---+---------+---+
@@ -45,7 +47,8 @@ is known.
 ```
 
 `bdf_tap`, `bdf_ijtag` and `bdf_jtag_bridge` give the TAP the same path to
-`bdf_regfile` as APB.
+`bdf_regfile` as APB. `bdf_mbist_ctrl` reads and writes the memory result windows of
+`bdf_regfile` for the result chain.
 
 ## Features that work today
 
@@ -56,7 +59,7 @@ is known.
   `PSLVERR` in the first cycle after the release.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG instruction, whose instruction
   register, SIBs and segments update at the falling edge of `tck` in Update-IR and
-  Update-DR, an IEEE 1687 network of seven SIBs that reaches every register window, and a
+  Update-DR, an IEEE 1687 network of eight SIBs that reaches every register window, and a
   bridge to the register file through a four-phase handshake that keeps each request
   paired with its own answer through a reset of either side, and returns to idle by
   itself from any state that a partial reset can leave. A TAP reset aborts a run started
@@ -85,6 +88,17 @@ is known.
   The chains are joined into `NUM_CHANNELS` groups through the sample and scan-in
   registers, one zero bit per hop, and shifted out on `chan_out` one bit per shift
   period, marked by `chan_strobe`.
+- Memory BIST with repair: memory sessions in the same session list (test, test with
+  repair, repair load) run MATS+, March C- or March SS over any set of the four data
+  backgrounds on every selected memory in parallel, one operation per `clk` cycle on a
+  broadcast command bus through `MBIST_PIPE` register stages. Each memory sits in a
+  `bdf_mbist_collar` (shipped with the block, placed by the integrator in the CUT) that
+  forms its own data, compares, counts and logs its fails, allocates spare rows and
+  columns by the specification's must-repair rule, and drives the memory's repair inputs
+  from an applied repair register that only a cold reset clears. After the passes a
+  result chain through the collars fills a result window per memory in the register
+  file, which is also the source of a repair load. In a logic session every collar
+  keeps its memory deselected and its read data at zero.
 
 ## Using it
 
@@ -94,9 +108,9 @@ the units divide the work. `sw/bdf_lbist_regs.h` is the register header for soft
 
 | Path | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, `bdf_lbist_small.f` and `bdf_lbist_large.f` file lists |
+| `rtl/` | RTL, one module per file, `bdf_lbist_small.f` and `bdf_lbist_large.f` file lists, and `bdf_mbist_collar.f` for the collar that you place around each memory in the CUT (Memory BIST with repair in the specification gives its ports and how to connect it) |
 | `rtl/include/` | register map, encodings, polynomial and phase shifter tables with their generator |
-| `rtl/tech/` | clock gate, synchronizers and RAM wrappers |
+| `rtl/tech/` | clock gate, synchronizers, lockup latch and RAM wrappers |
 | `rtl/sva/` | bound SystemVerilog checkers and `bdf_lbist_sva.f` |
 | `dv/` | reference model, CUT fixtures, unit and top-level testbenches, formal wrappers, coverage report, mutant table, fault-coverage flow |
 | `syn/` | elaboration checks, timing constraints, flow configuration and layout checks |
@@ -157,16 +171,21 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
-| RTL line / branch coverage, every build merged | at least 90% | 100.0% (306 of 306) / 99.5% (394 of 396) | `make coverage` |
-| Cover points of the test plan | every point hit | 91 of 91 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 11 of 11 pass | `make formal` |
+| RTL line / branch coverage, every build merged | at least 90% | 100.0% (416 of 416) / 99.7% (614 of 616) | `make coverage` |
+| Cover points of the test plan, memory BIST included | every point hit | 123 of 123 | `make coverage` |
+| Formal proofs at small sizes | every proof passes | 13 of 13 pass | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
-| Mutants, 30 one-line faults | killed or proved equivalent, at most two waived | 24 killed, 5 proved equivalent by eqy, M17 waived | `make mutants` |
-| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +4.90 ns / +5.31 ns | `make synth` |
-| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.91 ns / +11.98 ns | `make synth SYNTH_BUILD=large` |
-| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.82 ns / +12.31 ns | `make synth SYNTH_BUILD=small` |
-| Standard cells after synthesis, large / small build | none | 136,137 (and one SRAM macro) / 43,798 | `make synth` |
+| Mutants, 40 one-line faults (10 of them in the memory BIST units) | killed or proved equivalent, at most two waived | 34 killed, 5 proved equivalent by eqy, M17 waived | `make mutants` |
+| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.48 ns / +7.37 ns | `make synth` |
+| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
+| Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
+| Standard cells after synthesis, large / small build | none | 184,131 (and one SRAM macro) / 80,646, of which 101,668 / 42,980 are buffers | `make synth` |
+| Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
+| Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
+| Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
+| Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
+| Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
 | Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (10 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build routed whole, every net routed, router DRC violations | 0 | 39,919 cells on a 1,342 x 1,342 um die, every net routed, 0 violations | `make pnr` |
@@ -240,3 +259,19 @@ limit and the APB reset rule were added, which add a few gates.
   original run runs on the odd-groups and reduced large builds, not on the small build.
 - The coverage report holds only the small build to the 90% figure. The large and sweep
   builds run a smoke test each and reach 71% to 77% on their own.
+- Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
+  2). The sweep builds, which reach both ends of every memory parameter range, run one
+  test with repair each, and the large build runs no memory session at the top level.
+- The allocation rule misses a repair that an optimal allocation finds for about 11% of
+  the repairable maps of up to five failing cells at one spare row and two spare
+  columns, or two spare rows and one spare column. The specification lists the smallest
+  cases. MATS+ detects address decoder and rising transition faults with the solid
+  background only.
+- The collar is synthesized and timed at its largest configuration before placement
+  only. Its bus inputs show -1.48 ns of hold slack there, because its constraints check
+  them against a memory clock 2.0 ns late (the specification's skew budget), so its
+  layout must add that delay. 37,338 of its 71,636 cells are buffers that the mapper
+  inserted, and the 12-slot pending table at 128 data bits is most of its logic.
+- Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
+  RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
+  reduced large build (+0.25 ns after routing).
