@@ -276,6 +276,9 @@ layout runs, the M09 proof got 99 s of processor time in 649 s and ran into the 
 solver limit of 600 s, so the limits were doubled. In the run described below, each
 proof took between 16 s and 82 s.
 
+The line of M06 was re-aligned by the formatter when the memory BIST signals were added
+to ``bdf_seq``, so its old and new text now carry the new spacing. The fault is the same.
+
 The entry of the killed row M06 expects a difference and shows that the flow finds one.
 The entry of M14 shows that this survivor is not equivalent.
 
