@@ -278,6 +278,14 @@ proof took between 16 s and 82 s.
 
 The line of M06 was re-aligned by the formatter when the memory BIST signals were added
 to ``bdf_seq``, so its old and new text now carry the new spacing. The fault is the same.
+The same re-alignment changed the spacing of the reset line of ``abort_pending_q``, so the
+text of M09 now stands on four lines of ``bdf_seq`` instead of five. The row's occurrence
+and line now name the fourth, which is the line that was drawn (the return to idle at the
+end of the exit handshake), because the nearest-line rule would otherwise pick another.
+Its proof keeps ``bdf_mbist_ctrl`` too, because the pending abort now also reaches the
+memory BIST controller, which ignores it while no memory session runs. That proof stops
+with an eqy error on undefined bits in the miter model, so M09 is now waived, with its
+argument in ``dv/mutants/waivers.csv``, until the proof runs again.
 
 The entry of the killed row M06 expects a difference and shows that the flow finds one.
 The entry of M14 shows that this survivor is not equivalent.
@@ -302,8 +310,8 @@ The entry of M14 shows that this survivor is not equivalent.
      - ``smtbmc``
      - differs
    * - M09
-     - ``bdf_seq``, ``bdf_shift_ctrl``, ``bdf_prpg``
-     - ``u_seq.abort_pending_q`` and the three names of ``seq_stop``
+     - ``bdf_seq``, ``bdf_shift_ctrl``, ``bdf_prpg``, ``bdf_mbist_ctrl``
+     - ``u_seq.abort_pending_q`` and the three names of ``seq_stop`` and of ``seq_mb_abort``
      - ``pdr``
      - equivalent
    * - M11
@@ -338,9 +346,9 @@ and heavily loaded eight-core machine. Each took between 16 s (M30) and 82 s (M0
 Results
 =======
 
-Every row has a result. 34 rows are killed by their tests, five are proved equivalent in
-``make mutants`` (M01, M09, M11, M21 and M30), and M17 is equivalent by argument only and
-waived. M14 survived every test until the diagnosis checker was added, and is now killed
+Every row has a result. 34 rows are killed by their tests, four are proved equivalent in
+``make mutants`` (M01, M11, M21 and M30), and M09 and M17 are equivalent by argument only
+and waived. M14 survived every test until the diagnosis checker was added, and is now killed
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
 a new test or a proof.
 
@@ -417,7 +425,7 @@ tests' fixed seed.
      - ``bdf_seq``
      - control
      - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
-     - equivalent, proved by eqy
+     - waived, equivalent by argument, proved by eqy before memory BIST
    * - M10
      - ``bdf_seq_check``
      - control
@@ -621,7 +629,8 @@ The M17 proof needs ``bdf_regfile`` (its golden port), ``bdf_seq``, ``bdf_shift_
 and ``bdf_diag``. ``scorr`` merges the equal registers, but ``pdr`` did not finish within
 the 600 s limit, and sby reported TIMEOUT with PDR past frame 100. The ABC miter of the
 earlier version of ``prove.py`` stayed undecided after 30 minutes, too. M17 is
-therefore equivalent by the argument above only, and it is the one waived row.
+therefore equivalent by the argument above only, and it is waived. M09 is the other
+waived row, for the reason given with its line above.
 
 M14 is not equivalent. Its eqy run finds the golden RAM address of the two designs
 different in step 2 after the reset state. The fault makes ``bdf_diag`` request a golden

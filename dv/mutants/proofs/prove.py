@@ -21,7 +21,7 @@ FILELIST = "rtl/bdf_lbist_small.f"
 UNITS = (
     "bdf_tap", "bdf_ijtag", "bdf_jtag_bridge", "bdf_apb_slave", "bdf_regfile", "bdf_seq",
     "bdf_shift_ctrl", "bdf_occ", "bdf_tp_ctrl", "bdf_prpg", "bdf_phase_shifter", "bdf_scan_in",
-    "bdf_xmask", "bdf_compactor", "bdf_misr", "bdf_diag", "bdf_bypass",
+    "bdf_xmask", "bdf_compactor", "bdf_misr", "bdf_diag", "bdf_bypass", "bdf_mbist_ctrl",
 )
 
 # The golden RAM is not reset. Cutting it out makes its read data one input shared by both
@@ -56,7 +56,8 @@ class Proof:
 
 
 # The register file rows need only its golden port
-REGFILE_TABLES = ("bdf_regfile_sessions", "bdf_regfile_tables", "bdf_regfile_results")
+REGFILE_TABLES = ("bdf_regfile_sessions", "bdf_regfile_tables", "bdf_regfile_results",
+                  "bdf_regfile_mem")
 
 # Units kept around each row, every other unit of the small build is cut at its ports, and
 # so are the parts of a kept unit named in cut.
@@ -67,8 +68,9 @@ REGFILE_TABLES = ("bdf_regfile_sessions", "bdf_regfile_tables", "bdf_regfile_res
 PROOFS = {
     "M01": Proof(("bdf_seq",), ("u_seq.timeout_units_q",)),
     "M06": Proof(("bdf_seq",), ("u_seq.tp_load_q",), expect="differs"),
-    "M09": Proof(("bdf_seq", "bdf_shift_ctrl", "bdf_prpg"),
-                 ("u_seq.abort_pending_q", "seq_stop", "u_seq.seq_stop", "u_shift_ctrl.seq_stop")),
+    "M09": Proof(("bdf_seq", "bdf_shift_ctrl", "bdf_prpg", "bdf_mbist_ctrl"),
+                 ("u_seq.abort_pending_q", "seq_stop", "u_seq.seq_stop", "u_shift_ctrl.seq_stop",
+                  "seq_mb_abort", "u_seq.seq_mb_abort", "u_mbist_ctrl.seq_mb_abort")),
     "M11": Proof(("bdf_regfile",), ("u_regfile.u_golden.high_q",), cut=REGFILE_TABLES),
     "M14": Proof(("bdf_regfile", "bdf_diag"), ("u_diag.diag_fetch_s1",), expect="differs",
                  cut=REGFILE_TABLES),

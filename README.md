@@ -128,26 +128,28 @@ Python 3.12 or newer, so the script uses Python 3.12.
 build is compiled once for every test that uses it (Parallel runs in the verification
 document).
 
-The times below come from clean-clone runs of `.ci/run` with an empty `HOME`, pinned with
-`taskset` to four and to two cores of a shared eight-core machine whose other jobs kept
-the load average between 15 and 45, so both runs got much less than their cores. The
-`large` group of `dv/top/test_top.py`, whose simulation sets the length of `make test`,
-got 10 min of CPU time in its first 36 min in the four-core run. No run on an idle
-machine or on eight cores has been timed.
+The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
+eight-core machine. The eight-core run is of this tree, beside a layout and two
+synthesis runs (load average 15 to 25); its mutant rows stopped on one row whose line
+the formatter had re-aligned, which was then fixed and run alone with the seven proofs.
+The four-core and two-core runs were pinned with `taskset`, before memory BIST was
+added, while other jobs kept the load average between 15 and 45. The `large` group of
+`dv/top/test_top.py` sets the length of `make test`. No run on an idle machine has been
+timed, and the two-core run of this tree has not been timed.
 
-| Target | What it runs | Four cores | Two cores |
-| --- | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds | about 10 s with `make elab` | about 25 s with `make elab` |
-| `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters | 48 min 46 s | 94 min 52 s |
-| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | about 15 s | about 15 s |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 3 min 17 s | 3 min 45 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
-| `.ci/run` | all of the above, with the creation of `.venv` | 64 min 28 s | 119 min 36 s |
+| Target | What it runs | Eight cores, this tree | Four cores, before memory BIST | Two cores, before memory BIST |
+| --- | --- | --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang on both builds and the collar | under 1 min with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
+| `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters (480 tests) | 28 min 41 s | 48 min 46 s | 94 min 52 s |
+| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | about 15 s | about 15 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 13 s | 3 min 17 s | 3 min 45 s |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 7 min 27 s for the rows, about 2 min for the proofs | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
+| `.ci/run` | all of the above, with the creation of `.venv` | about 43 min | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout (95 min for the small build and 107 min for the reduced large build on
-a shared machine), `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (157 min for the small build with memory BIST and 107 min for the reduced
+large build without it, on a shared machine), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -176,7 +178,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Formal proofs at small sizes | every proof passes | 13 of 13 pass | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
-| Mutants, 40 one-line faults (10 of them in the memory BIST units) | killed or proved equivalent, at most two waived | 34 killed, 5 proved equivalent by eqy, M17 waived | `make mutants` |
+| Mutants, 40 one-line faults (10 of them in the memory BIST units) | killed or proved equivalent, at most two waived | 34 killed, 4 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
 | Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.48 ns / +7.37 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
@@ -188,8 +190,9 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
 | Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (10 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build routed whole, every net routed, router DRC violations | 0 | 39,919 cells on a 1,342 x 1,342 um die, every net routed, 0 violations | `make pnr` |
-| Small build routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.67 ns / +0.19 ns | `make pnr` |
+| Small build with memory BIST routed whole, every net routed, router DRC violations | 0 | 47,277 cells on a 1,660 x 1,660 um die, every net routed, 0 violations | `make pnr` |
+| Small build with memory BIST routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.20 ns / +0.17 ns | `make pnr` |
+| Memory BIST ports of the routed small build, clock to port (bus) and port to register (`mbist_chain_so`) | within the specification's 6.0 ns and 2.2 ns | at most 4.44 ns and 1.52 ns | `make pnr` |
 | Large build at reduced sizes (32 chains, golden RAM macro), every net routed, router DRC violations | 0 | 39,559 cells and the macro on a 1,443 x 1,443 um die, every net routed, 0 violations | `make pnr PNR_BUILD=reduced` |
 | Large build at reduced sizes, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.36 ns / +0.19 ns | `make pnr PNR_BUILD=reduced` |
 | Golden RAM macro inputs after routing, hold slack at the fast corner | no negative slack | +0.25 ns | `make pnr PNR_BUILD=reduced` |
@@ -220,10 +223,12 @@ limit and the APB reset rule were added, which add a few gates.
 - The large build goes through the layout only at reduced sizes (32 of its 512 chains,
   4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
   16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
-  build has about 128,000 cells. Both layouts ran on the RTL before the bridge's
-  unused-state fix (one line of `rtl/bdf_jtag_bridge_clk.v`) and were optimized against
-  the constraints before the CUT port timing change. Their routed timing was then run
-  again with the current `syn/bdf_lbist.sdc`, which gave the figures above.
+  build has over 128,000 cells, and that layout predates memory BIST. The small build's
+  layout has memory BIST, but ran on the RTL before the APB reset rule (one flop in
+  `rtl/bdf_apb_slave.v`) and the top-up INIT limit (`rtl/bdf_seq_session.v`), and was
+  optimized against earlier memory BIST port delays (6.0 ns on every bus port). Its
+  routed timing was then run again with the current `syn/bdf_lbist.sdc`, which gave the
+  figures above.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. The whole large build is timed against them only before placement
@@ -251,6 +256,9 @@ limit and the APB reset rule were added, which add a few gates.
   limit. Exits reached later than cycle 160 are not proved.
 - `occ_pulses`, `seq_exit` and `seq_response` are bounded proofs on narrowed settings, and bridge
   liveness (no request lost) is not proved.
+- M09 is equivalent by argument only and waived. Its eqy proof held before memory BIST,
+  and with the memory BIST controller kept in it, as the new `seq_mb_abort` port needs,
+  the flow stops on undefined bits in the miter model.
 - M17 is equivalent by argument only and waived, because its eqy proof does not finish
   within 600 s.
 - Raw bits from X cells are not compared in the re-run tests, because Verilator drives
@@ -275,3 +283,7 @@ limit and the APB reset rule were added, which add a few gates.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
   reduced large build (+0.25 ns after routing).
+- `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
+  This tree took about 43 min on eight cores of a loaded machine, and before memory BIST
+  the two-core run took 119 min 36 s under load. Neither has been timed on an idle
+  machine. The large build's compile and simulation set the length of `make test`.
