@@ -501,7 +501,7 @@ Results
 -------
 
 ``make coverage`` gave these figures on the committed RTL and tests, from the data that
-``make test`` wrote in a clean-clone ``.ci/run`` on four pytest-xdist workers.
+``make test`` wrote in a clean-clone ``.ci/run`` on eight pytest-xdist workers.
 The four-state builds run in Icarus and write no coverage data, so they are not merged.
 
 .. list-table::
@@ -513,77 +513,78 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - Branches
      - Target
    * - ``small``
-     - 34
-     - 100.0% (306 of 306)
-     - 99.5% (390 of 392)
+     - 63
+     - 100.0% (416 of 416)
+     - 99.7% (610 of 612)
      - 90%, met
    * - ``units``
-     - 15
-     - 96.4% (133 of 138)
-     - 95.5% (147 of 154)
+     - 25
+     - 97.9% (237 of 242)
+     - 98.1% (355 of 362)
      - none
    * - ``large``
      - 1
-     - 72.9% (223 of 306)
-     - 68.9% (273 of 396)
+     - 68.8% (286 of 416)
+     - 64.4% (397 of 616)
+     - none
+   * - ``long_chains``
+     - 2
+     - 78.1% (325 of 416)
+     - 77.1% (472 of 612)
+     - none
+   * - ``middle``
+     - 2
+     - 78.1% (325 of 416)
+     - 79.1% (484 of 612)
+     - none
+   * - ``narrow_ring``
+     - 2
+     - 78.5% (325 of 414)
+     - 78.4% (478 of 610)
      - none
    * - ``reference``
      - 1
-     - 72.9% (223 of 306)
-     - 68.6% (269 of 392)
+     - 69.2% (288 of 416)
+     - 63.4% (388 of 612)
      - none
    * - ``reference_cut``
      - 1
-     - 71.6% (219 of 306)
-     - 68.6% (269 of 392)
-     - none
-   * - ``two_cells``
-     - 1
-     - 70.2% (212 of 302)
-     - 66.0% (256 of 388)
-     - none
-   * - ``long_chains``
-     - 1
-     - 70.9% (217 of 306)
-     - 67.6% (265 of 392)
-     - none
-   * - ``wide``
-     - 2
-     - 72.9% (223 of 306)
-     - 69.4% (275 of 396)
-     - none
-   * - ``narrow_ring``
-     - 1
-     - 72.7% (221 of 304)
-     - 68.2% (266 of 390)
-     - none
-   * - ``middle``
-     - 1
-     - 71.9% (220 of 306)
-     - 67.3% (264 of 392)
+     - 68.0% (283 of 416)
+     - 62.9% (385 of 612)
      - none
    * - ``rerun_large``
      - 1
-     - 83.3% (255 of 306)
-     - 79.5% (315 of 396)
+     - 77.2% (321 of 416)
+     - 70.9% (437 of 616)
+     - none
+   * - ``rerun_odd_groups``
+     - 2
+     - 86.7% (359 of 414)
+     - 85.9% (524 of 610)
      - none
    * - ``rerun_two_cells``
      - 1
-     - 81.1% (245 of 302)
-     - 76.0% (295 of 388)
+     - 74.9% (308 of 411)
+     - 66.2% (401 of 606)
      - none
-   * - ``rerun_odd_groups``
-     - 1
-     - 82.9% (252 of 304)
-     - 79.2% (309 of 390)
+   * - ``two_cells``
+     - 2
+     - 76.6% (315 of 411)
+     - 75.2% (456 of 606)
+     - none
+   * - ``wide``
+     - 3
+     - 78.4% (326 of 416)
+     - 80.7% (497 of 616)
      - none
    * - ``all``
-     - 46
-     - 100.0% (306 of 306)
-     - 99.5% (394 of 396)
+     - 81
+     - 100.0% (416 of 416)
+     - 99.7% (614 of 616)
      - 90%, met
 
-All 91 listed cover points were hit, the nine diagnostic re-run points included. Every
+All 123 listed cover points were hit, the nine diagnostic re-run points and the 33 memory
+BIST points included. Every
 line was reached, and the two missed branches are the re-read of a golden write step that a
 prefetch has stalled (``rtl/bdf_regfile_golden.v``), which is not expected to be
 reachable because writes are refused from START on and a prefetch only comes in a

@@ -266,7 +266,7 @@ limit and the APB reset rule were added, which add a few gates.
   in the sequencer unit bench only, and the re-run's `cut_si` comparison with the
   original run runs on the odd-groups and reduced large builds, not on the small build.
 - The coverage report holds only the small build to the 90% figure. The large and sweep
-  builds run a smoke test each and reach 71% to 77% on their own.
+  builds run a smoke test each and reach 68% to 87% of the lines on their own.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
   2). The sweep builds, which reach both ends of every memory parameter range, run one
   test with repair each, and the large build runs no memory session at the top level.
