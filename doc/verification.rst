@@ -704,6 +704,22 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        at least 5 cycles apart.
      - ``abc pdr``
      - unbounded
+   * - ``mbist_bus``
+     - ``bdf_mbist_ctrl``; 1 memory, 4 address bits, ``MBIST_PIPE`` 2; session fields,
+       abort and chain data free
+     - Every field is zero in a NOP cycle, nothing but NOP leaves while no memory session
+       runs, a read or write comes only inside a pass that PASS_START opened with the
+       same pass and repair fields, no pass opens inside another, and CAPTURE, SHIFT and
+       UPDATE come only in the chain phase.
+     - ``abc pdr``
+     - unbounded
+   * - ``bira``
+     - ``bdf_mbist_bira``; 4 data bits, 2 row bits, 2 spare rows, 2 spare columns; fails,
+       passes and loads free
+     - No two spare rows or spare columns hold the same row or bit, and a row or bit that
+       a spare already covers is never given another spare.
+     - ``abc pdr``
+     - unbounded
 
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
@@ -783,7 +799,10 @@ priority beside a layout run, and each gave its expected result. The times were 
      - 120 s, 60 s, 60 s
 
 With ``regfile_answer`` added, ``make formal`` ran all eleven proofs in 214 s on the
-shared machine, and ``regfile_answer`` took 2 s of its 300 s limit.
+shared machine, and ``regfile_answer`` took 2 s of its 300 s limit. With ``mbist_bus``
+and ``bira`` added, the clean-clone ``.ci/run`` of the memory BIST tree ran all thirteen
+in 253 s, ``mbist_bus`` and ``bira`` in 3 s and 2 s, and ``dv/formal/run.py --faults F15
+F16 F17`` caught the three new fault rows.
 
 The time of ``bridge_answer`` depends strongly on the machine's load. It ran into a limit
 of 300 s on two jobs beside a layout run, so its limit is 600 s.
@@ -883,6 +902,11 @@ Each property is also a concurrent assertion in a bound checker of
    * - ``regfile_answer``
      - ``bdf_answer_checker``: ``bridge_answer_bounded``, and ``prefetch_spaced``, which
        checks the proof's assumption on the prefetch spacing
+   * - ``mbist_bus``
+     - ``bdf_mbist_bus_checker``, the same properties of the bus order
+   * - ``bira``
+     - ``bdf_mbist_collar_checker``: no spare allocated twice, no covered row or column
+       allocated again, on every collar of every build
 
 The checker numbers the requests as the ``tck`` half raises them, in place of the
 wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
