@@ -9,8 +9,8 @@ from pathlib import Path
 
 from cocotb_tools.check_results import get_results
 
-from dv.common.runner import build_root, run_cocotb
-from dv.top.builds import BUILDS, TB_SOURCES, TOPLEVEL
+from dv.common.runner import build_root, read_filelist, run_cocotb
+from dv.top.builds import BUILDS, COLLAR_FILELIST, TB_SOURCES, TOPLEVEL
 
 BUILD_NAME = "small"
 TEST_MODULE = "dv.gate.gate_tests"
@@ -65,12 +65,16 @@ def main(argv=None):
     start = time.time()
     work = build_root() / "gate"
     build = BUILDS[BUILD_NAME]
-    sources = cell_models() + [rename_netlist(netlist, work), WRAPPER] + TB_SOURCES
+    # The testbench places the memory collars, which stay RTL around the netlist
+    collar_sources, collar_includes, _ = read_filelist(COLLAR_FILELIST)
+    sources = (cell_models() + [rename_netlist(netlist, work), WRAPPER] + collar_sources +
+               TB_SOURCES)
     log(f"{netlist} with {len(sources)} source files, tests {', '.join(TESTS)}")
     results = run_cocotb(
         TOPLEVEL,
         sources,
         TEST_MODULE,
+        includes=collar_includes,
         parameters=build.hdl_parameters(),
         simulator="icarus",
         build_name=f"{TOPLEVEL}_{BUILD_NAME}",

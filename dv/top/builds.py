@@ -100,10 +100,9 @@ class Build:
     def sources(self):
         """RTL sources, include folders and the parameters of the file list."""
         sources, includes, parameters = read_filelist(self.filelist)
-        if COLLAR_FILELIST.is_file():
-            collar_sources, collar_includes, _ = read_filelist(COLLAR_FILELIST)
-            sources += [source for source in collar_sources if source not in sources]
-            includes += [folder for folder in collar_includes if folder not in includes]
+        collar_sources, collar_includes, _ = read_filelist(COLLAR_FILELIST)
+        sources += [source for source in collar_sources if source not in sources]
+        includes += [folder for folder in collar_includes if folder not in includes]
 
         # Icarus has no concurrent assertions, so its runs go without the bound checkers
         if self.simulator == "verilator":
