@@ -11,7 +11,8 @@ from dv.top.top_tests import SIM_TIMEOUT_MS, BuildSmokeTest
 
 CONTROL_OUTPUTS = (
     "cut_se", "cut_clk", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en", "rst_req", "irq",
-    "tdo_en", "chan_strobe", "PREADY", "PSLVERR",
+    "tdo_en", "chan_strobe", "PREADY", "PSLVERR", "mbist_cmd_op", "mbist_mem_sel",
+    "mbist_chain_si",
 )
 TCK_PERIOD_PS = 4 * CLOCK_PERIOD_PS
 RESET_CYCLES = 8
