@@ -188,8 +188,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
 | Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
 | Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
-| Control outputs known after reset from X, synthesized small netlist in Icarus | all 11 | all 11 (10 were X before reset) | `make gate` |
-| Top-level smoke test on the synthesized small netlist, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
+| Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
+| Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build with memory BIST routed whole, every net routed, router DRC violations | 0 | 47,277 cells on a 1,660 x 1,660 um die, every net routed, 0 violations | `make pnr` |
 | Small build with memory BIST routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.20 ns / +0.17 ns | `make pnr` |
 | Memory BIST ports of the routed small build, clock to port (bus) and port to register (`mbist_chain_so`) | within the specification's 6.0 ns and 2.2 ns | at most 4.44 ns and 1.52 ns | `make pnr` |
