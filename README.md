@@ -129,23 +129,22 @@ build is compiled once for every test that uses it (Parallel runs in the verific
 document).
 
 The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
-eight-core machine. The eight-core run is of this tree, beside a layout and two
-synthesis runs (load average 15 to 25); its mutant rows stopped on one row whose line
-the formatter had re-aligned, which was then fixed and run alone with the seven proofs.
-The four-core and two-core runs were pinned with `taskset`, before memory BIST was
+eight-core machine. The eight-core run is of this tree, with a gate-level simulation
+beside it for its first ten minutes and the machine otherwise quiet. The four-core and
+two-core runs were pinned with `taskset`, before memory BIST was
 added, while other jobs kept the load average between 15 and 45. The `large` group of
-`dv/top/test_top.py` sets the length of `make test`. No run on an idle machine has been
-timed, and the two-core run of this tree has not been timed.
+`dv/top/test_top.py` sets the length of `make test`. The two-core run of this tree has
+not been timed.
 
 | Target | What it runs | Eight cores, this tree | Four cores, before memory BIST | Two cores, before memory BIST |
 | --- | --- | --- | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and the collar | under 1 min with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters (480 tests) | 28 min 41 s | 48 min 46 s | 94 min 52 s |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters (480 tests) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | about 15 s | about 15 s |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 13 s | 3 min 17 s | 3 min 45 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 7 min 27 s for the rows, about 2 min for the proofs | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
-| `.ci/run` | all of the above, with the creation of `.venv` | about 43 min | 64 min 28 s | 119 min 36 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 23 s | 3 min 17 s | 3 min 45 s |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 9 min (7 min 48 s for the rows, 69 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
+| `.ci/run` | all of the above, with the creation of `.venv` | 39 min 28 s | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (157 min for the small build with memory BIST and 107 min for the reduced
@@ -284,6 +283,5 @@ limit and the APB reset rule were added, which add a few gates.
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
   reduced large build (+0.25 ns after routing).
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
-  This tree took about 43 min on eight cores of a loaded machine, and before memory BIST
-  the two-core run took 119 min 36 s under load. Neither has been timed on an idle
-  machine. The large build's compile and simulation set the length of `make test`.
+  This tree took 39 min 28 s on eight cores, and before memory BIST the two-core run
+  took 119 min 36 s under load. The two-core run of this tree has not been timed. The large build's compile and simulation set the length of `make test`.
