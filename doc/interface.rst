@@ -2003,3 +2003,434 @@ The clock of a memory domain may be delayed against ``clk`` at the block by at m
 path. The collar's minimum input delay of -1.5 ns is the block's earliest change (0.5 ns
 with the wire) less a collar clock 2.0 ns late, so the collar is checked for hold against
 the late clock. Use ``MBIST_PIPE`` stages to cross a large die.
+
+Packetized streaming scan
+=========================
+
+In stream mode the tester reaches the block's channels through a narrow packetized bus
+instead of ``chan_in`` and ``chan_out``. The bus runs through every die of a package in
+series, one node per die, so several dies take top-up patterns and send raw unloads at
+once from a few pins. Only top-up and diagnostic re-run sessions use the bus. BIST and
+memory sessions run as in pin mode. ``STREAM_CTRL`` selects the channel source for the
+whole run, and pin mode is the reset value.
+
+In stream mode ``chan_in`` is ignored and ``chan_out`` and ``chan_strobe`` stay low. Each
+event that takes a channel word in a top-up session takes the next word of a receive
+FIFO instead, and each raw unload bit of a re-run goes into a transmit FIFO. The node on
+``ssn_clk`` fills the receive FIFO from its field of the bus and empties the transmit
+FIFO into it.
+
+Clock, parameter and ports
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large build
+     - Small build
+     - Range
+   * - ``SSN_WIDTH``
+     - bus lanes
+     - 8
+     - 8
+     - 1 to 32
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``ssn_clk``
+     - in
+     - 1
+     -
+     - bus clock from the tester, 64 MHz
+   * - ``ssn_data_in``
+     - in
+     - ``SSN_WIDTH``
+     - ``ssn_clk``
+     - bus from the tester or the previous die, sampled at the rising edge
+   * - ``ssn_data_out``
+     - out
+     - ``SSN_WIDTH``
+     - ``ssn_clk``
+     - bus to the next die or the tester, changes at the falling edge
+
+In stream mode ``ssn_clk`` must have the frequency of ``clk`` and come from the same
+reference, at any phase, so the two never drift apart. The block treats the two clocks
+as asynchronous. The node's control logic is reset by ``rst_n`` through its own reset
+synchronizer on ``ssn_clk``, so ``ssn_clk`` must run for two cycles after ``rst_n``
+rises before the node can be enabled. In pin mode ``ssn_clk`` may be stopped.
+
+Registers
+---------
+
+The stream registers form a window of their own at 0x7000, reached by SIB 8 of the TAP
+network. ``PARAM4`` [29:24] holds ``SSN_WIDTH``. Every write is refused while the block
+is busy, as for any register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x7000
+     - ``STREAM_CTRL``
+     - RW
+     - 0
+     - [0] channel source (0 pins, 1 stream), [1] node enable
+   * - 0x7004
+     - ``STREAM_NODE``
+     - RW
+     - 0
+     - [0] receive enable, [1] transmit enable, [15:8] ``PACKET_CYCLES`` - 1, [28:16] ``FIELD_OFFSET``
+   * - 0x7008
+     - ``STREAM_STATUS``
+     - RO
+     - 0
+     - [0] overrun, [1] in step, [2] node enabled on the ``ssn_clk`` side
+   * - 0x700C
+     - ``STREAM_RX_COUNT``
+     - RO
+     - 0
+     - [23:0] words taken from the receive FIFO since the last accepted START
+   * - 0x7010
+     - ``STREAM_TX_COUNT``
+     - RO
+     - 0
+     - [23:0] words put into the transmit FIFO since the last accepted START
+
+A write to ``STREAM_NODE`` while ``STREAM_CTRL`` [1] is set is refused with ``PSLVERR``
+(the bridge's error flag) and changes nothing, so the node's fields are stable whenever
+the node runs and always match what it runs. ``STICKY`` bit 7 is the stream error, set at
+the edge after the overrun flag rises on the ``clk`` side, and ``IRQ_EN`` [7] enables it.
+``ERROR_INFO`` [14:12] holds the abort source, where 4 is a stream error. The status
+bits cross from ``ssn_clk`` through two-flop synchronizers, so they follow the node
+within 4 ``clk`` cycles.
+
+Packets
+-------
+
+The bus carries a continuous sequence of packets of ``PACKET_CYCLES`` bus cycles each,
+with no gap between them. Bit ``b`` of a packet is on lane ``b mod SSN_WIDTH`` in the
+packet's cycle ``floor(b / SSN_WIDTH)``. With ``C`` = ``NUM_CHANNELS``, an enabled node
+owns one field of every packet, starting at bit ``FIELD_OFFSET``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Present when
+     - Bits
+     - Contents
+   * - in part
+     - receive enable is set
+     - ``FIELD_OFFSET`` to ``FIELD_OFFSET + C``
+     - valid bit first, then channel 0 to ``C`` - 1
+   * - out part
+     - transmit enable is set
+     - ``O`` to ``O + C``, where ``O`` is ``FIELD_OFFSET + C + 1`` with receive enabled and ``FIELD_OFFSET`` otherwise
+     - valid bit first, then channel 0 to ``C`` - 1
+
+The field must end inside the packet, ``FIELD_OFFSET`` + ``F`` <= ``PACKET_CYCLES`` *
+``SSN_WIDTH`` with ``F`` the bits of the enabled parts. Several dies share a packet at
+different offsets, and the tester places them. A packet is as short as one bus cycle, and
+the node takes one word and gives one word per packet at every ``PACKET_CYCLES`` that
+holds its field.
+
+An in part with its valid bit set carries one channel word for this die, which the node
+writes into the receive FIFO. Channel ``k`` of the word is used exactly as ``chan_in[k]``
+would be. With the valid bit clear the packet carries nothing for this die, which is how
+the tester paces each die. The node fills its out part with the oldest word of the
+transmit FIFO and the valid bit set, or with zeros when that FIFO is empty. The tester
+captures the output stream, and the valid bits say which out parts are data, in order.
+
+Node timing
+-----------
+
+Every lane passes through the node with a delay of exactly 2 bus cycles: a bit sampled at
+rising edge ``e`` of ``ssn_clk`` leaves on ``ssn_data_out`` at the falling edge after edge
+``e`` + 1, so the next node samples it at edge ``e`` + 2. The node replaces only the bits
+of its out part. The pass-through registers are plain data flops outside every reset, so
+a node that is in reset, disabled or out of step still forwards every cycle at that delay.
+Note that ``ssn_data_out`` is unknown in simulation until two cycles of ``ssn_clk`` have
+passed after power-up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``ssn_clk`` edge
+   * - a received word is written into the receive FIFO
+     - ``s`` + 1, where ``s`` samples the last bit of the in part
+   * - the word reaches the block
+     - it can be taken at any ``clk`` edge at least 4 ``clk`` cycles after its write edge
+   * - the node takes the word for a packet's out part from the transmit FIFO
+     - the edge that samples cycle 0 of the packet
+   * - a word put into the transmit FIFO at a ``clk`` edge can be taken
+     - at any ``ssn_clk`` edge at least 4 cycles later
+
+Sync
+----
+
+A node finds packet 0 by a sync cycle. Once enabled and not in step it passes the bus
+through and waits for the first cycle that it samples with lane 0 high. The cycle it
+samples next is cycle 0 of packet 0, and the node is in step from then on
+(``STREAM_STATUS`` [1]). A node stays in step until it is disabled or reset, and while
+it is in step a lane-0 bit is data.
+
+To start a stream you enable every node of it, wait until each shows ``STREAM_STATUS``
+[2] (or at least 8 ``ssn_clk`` cycles after the last enable write completes), holding
+every lane low from before the first enable, and then send one sync cycle with lane 0
+high. Packet 0 follows in the next cycle. Each node sees the sync at its own delay, so a
+field offset means the same in every die whatever the nodes ahead of it. A node that
+loses step, after a reset or a disable, can only be brought back by disabling every
+node of the stream and syncing them all again.
+
+FIFOs
+-----
+
+The receive FIFO (``ssn_clk`` to ``clk``) holds 32 words and the transmit FIFO
+(``clk`` to ``ssn_clk``) holds 8. Both pass gray-coded pointers through two-flop
+synchronizers and keep their words in flops.
+
+A FIFO is emptied from its read side. The read side raises an empty request, which
+crosses to the write side. From the edge at which the write side sees it, every word
+offered to the write side is dropped without an overrun, and the write side answers.
+When the answer has crossed back, the read side moves its read pointer to the write
+pointer that it has received and drops the request, and the write side takes words again
+once it sees the request low. The FIFO reads as empty on its read side from the request
+until the answer has fallen again. Every word written before the write side saw the
+request is therefore emptied, and no word offered after it sees the request low is lost.
+The emptying takes at most 12 cycles of the slower clock while both clocks run.
+
+An accepted START empties the receive FIFO, so words left from an aborted run or sent
+after a run ended never reach the next run. The tester sends the first word of a run no
+earlier than 32 cycles after START. Clearing the node enable empties both FIFOs.
+
+Overrun
+-------
+
+A word that reaches the write side of the receive FIFO while the write side sees it full
+is dropped, and the node sets its sticky overrun flag (``STREAM_STATUS`` [0]). The flag
+crosses to ``clk``, sets ``STICKY`` bit 7, and aborts a run in stream mode with abort
+source 4. The abort takes effect as any other abort below. Clearing the node enable
+clears the flag. In pin mode the flag sets ``STICKY`` bit 7 and aborts nothing.
+
+Flow control and the pattern timeline
+-------------------------------------
+
+While the receive FIFO holds each word when the block asks for it, a stream run follows
+the pin-mode timeline cycle for cycle, with the differences of the next section, and
+the pattern period and every capture edge are those of pin mode.
+
+In a top-up session each edge that takes a channel word in pin mode takes the next word
+of the receive FIFO: each slice edge ``P(t) - H`` of a load and each INIT edge of a
+capture window or lead-in. When the FIFO has no word for such an edge, the event waits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event that waits
+     - What happens
+   * - slice edge of load slice ``t``
+     - the shift period stretches before the slice is presented: the slice edge, shift pulse ``t`` and everything after them move later by the cycles waited, and no pulse and no slice edge happens meanwhile
+   * - INIT word ``i``
+     - the step waits with the ring held; the INIT steps that follow come one per cycle as words arrive
+   * - SE_PRE, capture slots, SE_POST
+     - never wait: each keeps its edge from ``W0``, so every launch-to-capture interval stays one ``clk`` period
+   * - slice 0 of the next load
+     - is presented at the later of its pin-mode edge ``W0 + WN - H`` and the second edge after the last INIT step, and then takes its own word
+
+A raw unload in stream mode feeds zeros into the head of each group instead of
+``chan_in`` and takes no word. At edge ``E(t)`` + 1 it puts stream bit ``t`` of every
+group into the transmit FIFO as one word, bit ``g`` from group ``g`` and zero for a
+channel without a group. Before edge ``E(t)`` it waits while the transmit FIFO has no free
+entry for bit ``t``, and the period stretches as a load's does. ``STREAM_RX_COUNT`` and
+``STREAM_TX_COUNT`` count the words taken and put.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pin mode
+     - Stream mode
+   * - load slice ``t`` of a top-up session
+     - ``chan_in`` sampled at ``P(t) - H``, ``chan_strobe`` high in the cycle before
+     - next receive word taken at ``P(t) - H``, waits for a word
+   * - INIT word ``i``
+     - ``chan_in`` sampled at its edge
+     - next receive word taken at its edge, waits for a word
+   * - raw unload bit ``t``
+     - ``chan_out`` holds it from ``E(t)``, ``chan_in`` sampled at ``E(t) + 1``
+     - put into the transmit FIFO at ``E(t) + 1``, waits for a free entry; zeros enter the group heads
+   * - ``chan_strobe``, ``chan_out``
+     - as in pin mode
+     - low
+
+Stream run timing
+-----------------
+
+The tester must know the edge at which the block takes each word, so every stream run
+follows an exact timeline from START. With ``S`` the edge that accepts START, a stream run
+that passes the configuration check begins its test entry (every clock gate closes) at
+edge ``S`` + 64 * (``NUM_SESSIONS`` + 1), however long the check took. In a stream run
+the lead-in of a top-up session is 32 * ``PACKET_CYCLES`` cycles longer than in pin mode,
+and its INIT steps and everything after them come that much later, so that the tester
+can fill the receive FIFO before the first INIT step. The exact edges of test entry,
+lead-in, tail and the gap between sessions are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Edge in a stream run
+   * - test entry begins (every gate closes)
+     - ``S`` + 64 * (``NUM_SESSIONS`` + 1)
+
+The bandwidth rule below lets a tester meet every word in time. Let ``T_k`` be the edge at
+which the block takes word ``k`` of the run in this timeline, counting every word of every
+top-up session of the run in order, and let ``w_k`` be the ``ssn_clk`` edge at which the
+node writes word ``k`` into the receive FIFO, in ``clk`` cycles from ``S`` (the tester
+knows it to within one cycle, because the clocks share a reference). The tester sends
+word ``k`` in the first packet after the packet of word ``k`` - 1 for which
+
+* ``w_k`` >= ``S`` + 32, and
+* ``w_k`` >= ``T_(k-24)`` + 8 when ``k`` >= 24.
+
+With a run that passes the check, a tester on this schedule always meets ``w_k`` <=
+``T_k`` - 8, so no event waits, and the receive FIFO never holds more than 28 words, so
+no word overruns it. The 8 cycles on either side absorb the phase between the clocks,
+the synchronizers and the tester's jitter. A tester that stops sending leaves the block
+waiting, and the session timeout ends the run, so a stream run needs a non-zero
+``TIMEOUT``.
+
+Bandwidth rule
+--------------
+
+A top-up session takes ``L`` + ``INIT_eff`` words per pattern period of ``L * DIV + WN``
+cycles, and the bus gives a die at most one word per packet. With ``PC`` =
+``PACKET_CYCLES``, a top-up session in stream mode is accepted only if
+
+* ``PC`` <= ``DIV``, so the bus keeps up with a load;
+* ``PC`` * (``L`` + ``INIT_eff`` + 2) <= ``L * DIV + WN``, so the bus keeps up over a
+  pattern period with two packets to spare;
+* ``INIT_eff`` <= 16, so the INIT words of a window can wait in the receive FIFO beside
+  the 8 words of margin.
+
+A raw unload puts one word per shift period. A re-run session with ``PC`` > ``DIV`` is
+accepted but waits on the transmit FIFO, which moves everything after it, so a top-up
+session that follows such a re-run in the same stream run is refused by the same code.
+
+With 8 lanes, the in parts of a large and a small die (17 and 3 bits) fit one packet of
+3 bus cycles, which serves both at ``DIV`` 4 and 8. ``DIV`` 2 on a large die needs
+``PC`` = 2 (at least 9 lanes for its in part alone).
+
+Configuration check
+-------------------
+
+In stream mode START also checks the following. Codes 19 to 21 are global and are
+checked after code 4. Code 22 or 23 and then code 24 are checked after a session's other
+codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check, stream mode only
+   * - 19
+     - ``TIMEOUT`` is zero
+   * - 20
+     - the overrun flag is set
+   * - 21
+     - the node is enabled and its field passes the end of the packet
+   * - 22
+     - top-up session: the node or its receive part is off
+   * - 23
+     - re-run session: the node or its transmit part is off
+   * - 24
+     - top-up session: the bandwidth rule is broken, or an earlier re-run session of the run has ``PC`` > ``DIV``
+
+The check uses no divider, so it may take several cycles per session. It always ends
+before the test entry edge of a stream run.
+
+Abort in stream mode
+--------------------
+
+A pending abort (ABORT key, timeout, TAP reset of a TAP-started run, or stream error)
+takes effect at once while a load of a top-up session waits for a word or a raw unload
+waits for a free transmit entry, because no capture pulse is in progress then. The exit
+handshake begins at the next edge, and the interrupted load neither captures nor closes
+an interval. An abort that meets an INIT step waiting inside a capture window takes
+effect once the window's last capture slot and ``SE_POST`` are done, at edge ``W0`` +
+``SE_PRE`` + ``NSLOT`` + ``SE_POST``, because the INIT steps overlap the capture slots.
+Otherwise an abort waits for the next pattern boundary as in pin mode. The session gets
+``RES_STATUS`` bit 2 in each case.
+
+Resets and the stream
+---------------------
+
+While ``rst_n`` is low the node keeps forwarding the bus at its fixed delay and loses
+step, and the dies before and after it are not disturbed. After the reset the node is
+disabled, both FIFOs are empty, and the node needs a new enable and a sync of the whole
+stream. ``trst_n`` and a TAP reset do not touch the node or the stream registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - What meets the stream
+     - Outcome
+   * - write to ``STREAM_NODE`` while the node is enabled
+     - refused, nothing changes
+   * - write to any stream register while busy
+     - refused, except that reads are always answered
+   * - clearing the node enable while idle
+     - the node leaves step, both FIFOs are emptied and the overrun flag clears
+   * - START in stream mode
+     - the receive FIFO is emptied; the check runs; test entry at its fixed edge
+   * - a word arriving while the receive FIFO is being emptied
+     - dropped without an overrun
+   * - a word arriving while the receive FIFO is full
+     - dropped, overrun flag set, a stream run is aborted with ``STICKY`` bits 2 and 7
+   * - ABORT, timeout or TAP reset during a load or raw-unload wait
+     - at once, exit handshake next
+   * - ABORT, timeout or TAP reset during an INIT wait
+     - after the last capture slot and ``SE_POST`` of the window
+   * - ``rst_n`` of this die during a stream run of another die
+     - this node forwards every cycle; the other die's run and words are unaffected
+   * - ``rst_n`` of this die during its own stream run
+     - the run ends as for any ``rst_n``; the node loses step and is disabled
+   * - ``trst_n`` or a TAP reset during a stream run
+     - the node is untouched; a TAP-started run aborts as in pin mode
+
+Stream port timing
+------------------
+
+``ssn_data_out`` leaves from registers on the falling edge of ``ssn_clk``, which gives a
+die-to-die hop half a period of hold margin against the skew between the dies' branches
+of ``ssn_clk``. The constraints assume the budget below for a hop between adjacent dies,
+and the block's timing constraints give the matching port delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Budget
+   * - ``ssn_clk`` skew between adjacent dies, either way
+     - at most 2.0 ns
+   * - falling edge of ``ssn_clk`` to ``ssn_data_out`` at the port
+     - at most 3.0 ns, at least 0 ns
+   * - die-to-die wire and pads
+     - at most 0.8 ns
+   * - ``ssn_data_in`` at the port before the rising edge of ``ssn_clk`` (setup)
+     - at least 2.0 ns
+   * - ``ssn_data_in`` at the port after the rising edge of ``ssn_clk`` (hold)
+     - at least 1.0 ns

@@ -41,6 +41,12 @@ localparam [7:0] CFG_ERR_INTERVAL = 8'd15;
 localparam [7:0] CFG_ERR_MEM_SET = 8'd16;
 localparam [7:0] CFG_ERR_ALGORITHM = 8'd17;
 localparam [7:0] CFG_ERR_BACKGROUNDS = 8'd18;
+localparam [7:0] CFG_ERR_STREAM_TIMEOUT = 8'd19;
+localparam [7:0] CFG_ERR_STREAM_OVERRUN = 8'd20;
+localparam [7:0] CFG_ERR_STREAM_FIELD = 8'd21;
+localparam [7:0] CFG_ERR_STREAM_RX_OFF = 8'd22;
+localparam [7:0] CFG_ERR_STREAM_TX_OFF = 8'd23;
+localparam [7:0] CFG_ERR_STREAM_BANDWIDTH = 8'd24;
 
 // Sequencer states, visible in STATUS
 localparam [3:0] SEQ_IDLE = 4'd0;
@@ -70,6 +76,16 @@ localparam integer MAX_PULSES = 4;
 localparam integer HANDSHAKE_TIMEOUT_CYCLES = 65536;
 localparam integer TIMEOUT_UNIT_CYCLES = 1024;
 localparam integer TAIL_CYCLES = 4;
+
+// Streaming scan
+localparam integer SSN_RX_DEPTH_LOG2 = 5;
+localparam integer SSN_TX_DEPTH_LOG2 = 3;
+localparam integer SSN_AHEAD_WORDS = 24;
+localparam integer SSN_MARGIN_CYCLES = 8;
+localparam integer SSN_MAX_INIT = 16;
+localparam integer SSN_FIRST_WORD_CYCLES = 32;
+localparam integer SSN_LEAD_PACKETS = 32;
+localparam integer SSN_ENTRY_UNIT = 64;
 
 // TAP
 localparam integer TAP_IR_WIDTH = 4;

@@ -38,6 +38,15 @@ localparam [15:0] RM_GOLDEN_BASE = 16'h4000;
 localparam [15:0] RM_GOLDEN_STRIDE = 16'h0008;
 localparam [15:0] RM_MEM_BASE = 16'h6000;
 localparam [15:0] RM_MEM_STRIDE = 16'h0020;
+localparam [15:0] RM_STREAM_BASE = 16'h7000;
+
+// Stream registers
+localparam [15:0] RM_STREAM_CTRL = 16'h7000;
+localparam [15:0] RM_STREAM_NODE = 16'h7004;
+localparam [15:0] RM_STREAM_STATUS = 16'h7008;
+localparam [15:0] RM_STREAM_RX_COUNT = 16'h700C;
+localparam [15:0] RM_STREAM_TX_COUNT = 16'h7010;
+localparam integer RM_STREAM_WORDS = 5;
 
 // Session entry offsets
 localparam [5:0] RM_SESS_CTRL = 6'h00;
@@ -104,6 +113,7 @@ localparam integer RM_STICKY_TIMEOUT_BIT = 3;
 localparam integer RM_STICKY_CONFIG_ERROR_BIT = 4;
 localparam integer RM_STICKY_HANDSHAKE_TIMEOUT_BIT = 5;
 localparam integer RM_STICKY_MEM_REPAIRED_BIT = 6;
+localparam integer RM_STICKY_STREAM_ERROR_BIT = 7;
 localparam integer RM_STICKY_WIDTH = 7;
 
 // ERROR_INFO fields
@@ -181,6 +191,25 @@ localparam integer RM_MEM_SET_WIDTH = 16;
 localparam integer RM_PARAM4_NUM_MEMS_LSB = 0;
 localparam integer RM_PARAM4_ADDR_WIDTH_LSB = 8;
 localparam integer RM_PARAM4_PIPE_LSB = 16;
+localparam integer RM_PARAM4_SSN_WIDTH_LSB = 24;
+
+// STREAM_CTRL fields
+localparam integer RM_STREAM_SOURCE_BIT = 0;
+localparam integer RM_STREAM_NODE_EN_BIT = 1;
+
+// STREAM_NODE fields
+localparam integer RM_STREAM_RX_EN_BIT = 0;
+localparam integer RM_STREAM_TX_EN_BIT = 1;
+localparam integer RM_STREAM_PACKET_LSB = 8;
+localparam integer RM_STREAM_PACKET_WIDTH = 8;
+localparam integer RM_STREAM_OFFSET_LSB = 16;
+localparam integer RM_STREAM_OFFSET_WIDTH = 13;
+
+// STREAM_STATUS bits
+localparam integer RM_STREAM_OVERRUN_BIT = 0;
+localparam integer RM_STREAM_IN_STEP_BIT = 1;
+localparam integer RM_STREAM_NODE_ON_BIT = 2;
+localparam integer RM_STREAM_COUNT_WIDTH = 24;
 
 // Result STATUS bits
 localparam integer RM_RES_RAN_BIT = 0;
