@@ -432,7 +432,7 @@ Global registers
      - ``PARAM4``
      - RO
      - build
-     - [4:0] ``NUM_MEMS``, [12:8] ``MBIST_ADDR_WIDTH``, [18:16] ``MBIST_PIPE``
+     - [4:0] ``NUM_MEMS``, [12:8] ``MBIST_ADDR_WIDTH``, [18:16] ``MBIST_PIPE``, [29:24] ``SSN_WIDTH``
    * - 0x0020
      - ``CTRL``
      - WO
@@ -452,17 +452,17 @@ Global registers
      - ``STICKY``
      - RW1C
      - 0
-     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout, [6] memory repaired
+     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout, [6] memory repaired, [7] stream error
    * - 0x0030
      - ``IRQ_EN``
      - RW
      - 0
-     - [6:0] enables, one per ``STICKY`` bit
+     - [7:0] enables, one per ``STICKY`` bit
    * - 0x0034
      - ``ERROR_INFO``
      - RO
      - 0
-     - [7:0] configuration error code, [10:8] its session, [13:12] abort source
+     - [7:0] configuration error code, [10:8] its session, [14:12] abort source
    * - 0x0038
      - ``PATTERN_LIVE``
      - RO
@@ -482,7 +482,8 @@ Global registers
 Command keys written to ``CTRL``: START is 0x53545254 and ABORT is 0x41425254. START
 starts a run of sessions 0 to ``SESSIONS`` - 1. The sequencer states shown in
 ``STATUS`` are 0 idle, 1 check, 2 enter, 3 setup, 4 run, 5 drain, 6 stop, 7 request,
-8 release, 9 wait. Abort sources are 0 none, 1 ABORT key, 2 TAP reset, 3 timeout.
+8 release, 9 wait. Abort sources are 0 none, 1 ABORT key, 2 TAP reset, 3 timeout,
+4 stream error.
 ``ERROR_INFO`` is cleared when a START is accepted. A sticky bit is set at the edge after
 the event that sets it (for example the idle edge of the exit handshake, or the compare
 edge of an interval). ``irq`` is registered and follows ``STICKY & IRQ_EN`` one cycle
@@ -998,7 +999,7 @@ Test access
 ===========
 
 The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Its IJTAG
-instruction places an IEEE 1687 network of eight segment insertion bits (SIBs) between
+instruction places an IEEE 1687 network of nine segment insertion bits (SIBs) between
 ``tdi`` and ``tdo``, one SIB per register window. An open SIB inserts an access segment
 through which you read or write one word of its window. A bridge performs these accesses
 on the register file, under the same rules as APB.
@@ -1030,7 +1031,7 @@ Instructions
    * - 1000
      - IJTAG
      - 1687 network
-     - 8 + 52 per open SIB
+     - 9 + 52 per open SIB
      - see Network
    * - 1111 and every code not listed
      - BYPASS
@@ -1045,13 +1046,13 @@ instruction register holds it while ``trst_n`` is low and from the falling edge 
 Network
 -------
 
-SIB 0 is nearest to ``tdo`` and SIB 7 nearest to ``tdi``. An open SIB inserts its
+SIB 0 is nearest to ``tdo`` and SIB 8 nearest to ``tdi``. An open SIB inserts its
 segment on the ``tdi`` side of its own bit, so the SIB bit leaves ``tdo`` before its
 segment. Read as one number shifted LSB first, the data register holds the sections of
-SIB 0 to SIB 7 from the least significant end. A closed SIB's section is its bit alone,
+SIB 0 to SIB 8 from the least significant end. A closed SIB's section is its bit alone,
 and an open SIB's section is its bit followed by the 52 segment bits above it. With every
-SIB closed, bit ``i`` of the 8-bit register is SIB ``i``. With only SIB 0 open, the
-register has 60 bits: [0] SIB 0, [52:1] segment 0 and [59:53] SIBs 1 to 7.
+SIB closed, bit ``i`` of the 9-bit register is SIB ``i``. With only SIB 0 open, the
+register has 61 bits: [0] SIB 0, [52:1] segment 0 and [60:53] SIBs 1 to 8.
 
 .. list-table::
    :header-rows: 1
@@ -1083,6 +1084,9 @@ register has 60 bits: [0] SIB 0, [52:1] segment 0 and [59:53] SIBs 1 to 7.
    * - 7
      - memory result windows
      - 0x6000
+   * - 8
+     - stream registers
+     - 0x7000
 
 A SIB bit captures 1 when the SIB is open and 0 when it is closed. Update-DR opens the
 SIB when its bit holds 1 and closes it otherwise. The path length changes only at

@@ -10,6 +10,7 @@ rtl/bdf_regfile_tables.v
 rtl/bdf_regfile_results.v
 rtl/bdf_regfile_golden.v
 rtl/bdf_regfile_mem.v
+rtl/bdf_regfile_stream.v
 rtl/bdf_seq.v
 rtl/bdf_seq_check.v
 rtl/bdf_seq_session.v
@@ -31,4 +32,8 @@ rtl/bdf_ijtag.v
 rtl/bdf_jtag_bridge.v
 rtl/bdf_jtag_bridge_tck.v
 rtl/bdf_jtag_bridge_clk.v
+rtl/bdf_async_fifo.v
+rtl/bdf_ssn_node.v
+rtl/bdf_ssn_link.v
+rtl/bdf_ssn.v
 rtl/bdf_lbist_top.v

@@ -9,6 +9,7 @@
 -GGOLDEN_DEPTH=256
 -GNUM_TP_CTRL=64
 -GNUM_TP_OBS=64
+-GSSN_WIDTH=8
 -GNUM_MEMS=16
 -GMBIST_ADDR_WIDTH=14
 // Escape the quote of a sized literal, because slang reads it as the start of a string

@@ -9,6 +9,7 @@
 -GGOLDEN_DEPTH=32
 -GNUM_TP_CTRL=16
 -GNUM_TP_OBS=16
+-GSSN_WIDTH=8
 -GNUM_MEMS=4
 -GMBIST_ADDR_WIDTH=12
 // Escape the quote of a sized literal, because slang reads it as the start of a string

@@ -13,6 +13,7 @@ module bdf_lbist_top #(
     parameter integer NUM_TP_CTRL   = 16,
     parameter integer NUM_TP_OBS    = 16,
     parameter integer CPU_IN_CUT    = 0,
+    parameter integer SSN_WIDTH     = 8,
 
     parameter integer        NUM_MEMS         = 4,
     parameter integer        MBIST_ADDR_WIDTH = 12,
@@ -58,6 +59,10 @@ module bdf_lbist_top #(
 
     output wire irq,
 
+    input  wire                 ssn_clk,
+    input  wire [SSN_WIDTH-1:0] ssn_data_in,
+    output wire [SSN_WIDTH-1:0] ssn_data_out,
+
     output wire [                 2:0] mbist_cmd_op,
     output wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
     output wire                        mbist_cmd_data,
@@ -92,7 +97,8 @@ module bdf_lbist_top #(
       (GOLDEN_DEPTH >= 1) && (GOLDEN_DEPTH <= 1024) &&
       (NUM_TP_CTRL >= 0) && (NUM_TP_CTRL <= 256) &&
       (NUM_TP_OBS >= 0) && (NUM_TP_OBS <= 256) &&
-      (CPU_IN_CUT >= 0) && (CPU_IN_CUT <= 1);
+      (CPU_IN_CUT >= 0) && (CPU_IN_CUT <= 1) &&
+      (SSN_WIDTH >= 1) && (SSN_WIDTH <= 32);
   localparam LEGAL_SEPARATION = MAX_CHAIN_LEN <= bdf_ps_sep(PRPG_WIDTH, CHAIN_LOG2);
 
   // Reject memory tables with an entry out of range or without a memory of full depth
@@ -204,6 +210,12 @@ module bdf_lbist_top #(
   wire                      rf_abort;
   wire                      rf_abort_tap;
   wire                      rf_irq;
+  wire                      rf_ssn_source;
+  wire                      rf_ssn_node_en;
+  wire                      rf_ssn_rx_en;
+  wire                      rf_ssn_tx_en;
+  wire [               7:0] rf_ssn_packet_m1;
+  wire [              12:0] rf_ssn_offset;
 
   // Sequencer outputs
   wire                      seq_busy;
@@ -221,7 +233,7 @@ module bdf_lbist_top #(
   wire [               7:0] seq_cfg_code;
   wire [               2:0] seq_cfg_session;
   wire                      seq_evt_hs_timeout;
-  wire [               1:0] seq_abort_source;
+  wire [               2:0] seq_abort_source;
   wire                      seq_res_clear;
   wire                      seq_res_ran;
   wire                      seq_res_aborted;
@@ -257,6 +269,7 @@ module bdf_lbist_top #(
   wire                      seq_reseed_next;
   wire [              15:0] seq_interval;
   wire [               9:0] seq_golden_base;
+  wire                      seq_run_start;
 
   // Shift controller outputs
   wire                      shift_pulse_early;
@@ -275,6 +288,23 @@ module bdf_lbist_top #(
   wire                      shift_raw_slice;
   wire                      shift_raw_first;
   wire                      shift_raw_end;
+  wire                      shift_rx_take;
+  wire                      shift_tx_push;
+  wire                      shift_chan_strobe;
+
+  // Streaming scan node and link
+  wire                      ssn_stream;
+  wire                      ssn_rx_ok;
+  wire                      ssn_tx_ok;
+  wire [  NUM_CHANNELS-1:0] ssn_rx_word;
+  wire                      ssn_overrun;
+  wire                      ssn_in_step;
+  wire                      ssn_node_on;
+  wire [              23:0] ssn_rx_count;
+  wire [              23:0] ssn_tx_count;
+  wire [  NUM_CHANNELS-1:0] prpg_chan_in;
+  wire [  NUM_CHANNELS-1:0] bypass_chan_in;
+  wire [  NUM_CHANNELS-1:0] bypass_chan_out;
 
   // Datapath
   wire [    PRPG_WIDTH-1:0] prpg_ring;
@@ -319,11 +349,11 @@ module bdf_lbist_top #(
   wire                      tap_reset_tck;
   wire                      tap_reset_async;
   wire                      ijtag_tdo;
-  wire [               7:0] ijtag_busy;
-  wire [               7:0] ijtag_write;
-  wire [             111:0] ijtag_offset;
-  wire [             255:0] ijtag_wdata;
-  wire [               7:0] bridge_tck_done;
+  wire [               8:0] ijtag_busy;
+  wire [               8:0] ijtag_write;
+  wire [             125:0] ijtag_offset;
+  wire [             287:0] ijtag_wdata;
+  wire [               8:0] bridge_tck_done;
   wire [              31:0] bridge_tck_rdata;
   wire                      bridge_tck_error;
 
@@ -423,7 +453,8 @@ module bdf_lbist_top #(
       .NUM_MEMS(NUM_MEMS),
       .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
       .MBIST_PIPE(MBIST_PIPE),
-      .MEM_INDEX_BITS(MEM_INDEX_BITS)
+      .MEM_INDEX_BITS(MEM_INDEX_BITS),
+      .SSN_WIDTH(SSN_WIDTH)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -514,7 +545,18 @@ module bdf_lbist_top #(
       .mb_win_we(mb_win_we),
       .mb_win_wr_index(mb_win_wr_index),
       .mb_win_wr_word(mb_win_wr_word),
-      .mb_win_wdata(mb_win_wdata)
+      .mb_win_wdata(mb_win_wdata),
+      .rf_ssn_source(rf_ssn_source),
+      .rf_ssn_node_en(rf_ssn_node_en),
+      .rf_ssn_rx_en(rf_ssn_rx_en),
+      .rf_ssn_tx_en(rf_ssn_tx_en),
+      .rf_ssn_packet_m1(rf_ssn_packet_m1),
+      .rf_ssn_offset(rf_ssn_offset),
+      .ssn_overrun(ssn_overrun),
+      .ssn_in_step(ssn_in_step),
+      .ssn_node_on(ssn_node_on),
+      .ssn_rx_count(ssn_rx_count),
+      .ssn_tx_count(ssn_tx_count)
   );
 
   bdf_seq #(
@@ -525,7 +567,8 @@ module bdf_lbist_top #(
       .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_SEEDS(NUM_SEEDS),
       .GOLDEN_DEPTH(GOLDEN_DEPTH),
-      .NUM_MEMS(NUM_MEMS)
+      .NUM_MEMS(NUM_MEMS),
+      .SSN_WIDTH(SSN_WIDTH)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -560,6 +603,13 @@ module bdf_lbist_top #(
       .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
       .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
       .rf_sess_mem_set(rf_sess_mem_set),
+      .rf_ssn_source(rf_ssn_source),
+      .rf_ssn_node_en(rf_ssn_node_en),
+      .rf_ssn_rx_en(rf_ssn_rx_en),
+      .rf_ssn_tx_en(rf_ssn_tx_en),
+      .rf_ssn_packet_m1(rf_ssn_packet_m1),
+      .rf_ssn_offset(rf_ssn_offset),
+      .ssn_overrun(ssn_overrun),
       .shift_load_start(shift_load_start),
       .shift_raw_end(shift_raw_end),
       .shift_done(shift_done),
@@ -617,7 +667,8 @@ module bdf_lbist_top #(
       .seq_interval_end(seq_interval_end),
       .seq_reseed_next(seq_reseed_next),
       .seq_interval(seq_interval),
-      .seq_golden_base(seq_golden_base)
+      .seq_golden_base(seq_golden_base),
+      .seq_run_start(seq_run_start)
   );
 
   assign cut_test_mode = seq_test_mode;
@@ -653,7 +704,7 @@ module bdf_lbist_top #(
       .seq_init(seq_init),
       .mb_active(mb_active),
       .cut_se(cut_se),
-      .chan_strobe(chan_strobe),
+      .chan_strobe(shift_chan_strobe),
       .shift_pulse_early(shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot(shift_capture_slot),
@@ -669,7 +720,12 @@ module bdf_lbist_top #(
       .shift_topup_inject(shift_topup_inject),
       .shift_raw_slice(shift_raw_slice),
       .shift_raw_first(shift_raw_first),
-      .shift_raw_end(shift_raw_end)
+      .shift_raw_end(shift_raw_end),
+      .ssn_stream(ssn_stream),
+      .ssn_rx_ok(ssn_rx_ok),
+      .ssn_tx_ok(ssn_tx_ok),
+      .shift_rx_take(shift_rx_take),
+      .shift_tx_push(shift_tx_push)
   );
 
   bdf_occ #(
@@ -742,6 +798,44 @@ module bdf_lbist_top #(
       .mbist_chain_so(mbist_chain_so)
   );
 
+  // Streaming scan node, its FIFOs and the clk-side link
+  bdf_ssn #(
+      .SSN_WIDTH   (SSN_WIDTH),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ssn (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rst_n_async(rst_n),
+      .ssn_clk(ssn_clk),
+      .ssn_data_in(ssn_data_in),
+      .ssn_data_out(ssn_data_out),
+      .rf_ssn_source(rf_ssn_source),
+      .rf_ssn_node_en(rf_ssn_node_en),
+      .rf_ssn_rx_en(rf_ssn_rx_en),
+      .rf_ssn_tx_en(rf_ssn_tx_en),
+      .rf_ssn_packet_m1(rf_ssn_packet_m1),
+      .rf_ssn_offset(rf_ssn_offset),
+      .seq_run_start(seq_run_start),
+      .shift_rx_take(shift_rx_take),
+      .shift_tx_push(shift_tx_push),
+      .bypass_chan_out(bypass_chan_out),
+      .ssn_stream(ssn_stream),
+      .ssn_rx_ok(ssn_rx_ok),
+      .ssn_tx_ok(ssn_tx_ok),
+      .ssn_rx_word(ssn_rx_word),
+      .ssn_overrun(ssn_overrun),
+      .ssn_in_step(ssn_in_step),
+      .ssn_node_on(ssn_node_on),
+      .ssn_rx_count(ssn_rx_count),
+      .ssn_tx_count(ssn_tx_count)
+  );
+
+  // Take channel words from the receive FIFO in stream mode and keep the channel pins quiet
+  assign prpg_chan_in = ssn_stream ? ssn_rx_word : chan_in;
+  assign bypass_chan_in = ssn_stream ? {NUM_CHANNELS{1'b0}} : chan_in;
+  assign chan_out = ssn_stream ? {NUM_CHANNELS{1'b0}} : bypass_chan_out;
+  assign chan_strobe = shift_chan_strobe && !ssn_stream;
+
   bdf_prpg #(
       .PRPG_WIDTH  (PRPG_WIDTH),
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -758,7 +852,7 @@ module bdf_lbist_top #(
       .shift_slice(shift_slice),
       .shift_topup_clear(shift_topup_clear),
       .shift_topup_inject(shift_topup_inject),
-      .chan_in(chan_in),
+      .chan_in(prpg_chan_in),
       .prpg_ring(prpg_ring),
       .prpg_toggle(prpg_toggle),
       .prpg_mask_seed(prpg_mask_seed)
@@ -798,13 +892,13 @@ module bdf_lbist_top #(
   ) u_bypass (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .chan_in(chan_in),
+      .chan_in(bypass_chan_in),
       .cut_so(cut_so),
       .cmp_so_sample(cmp_so_sample),
       .shift_raw_slice(shift_raw_slice),
       .shift_raw_end(shift_raw_end),
       .bypass_si(bypass_si),
-      .chan_out(chan_out)
+      .chan_out(bypass_chan_out)
   );
 
   bdf_xmask #(

@@ -15,7 +15,8 @@ module bdf_regfile #(
     parameter integer NUM_MEMS         = 4,
     parameter integer MBIST_ADDR_WIDTH = 12,
     parameter integer MBIST_PIPE       = 1,
-    parameter integer MEM_INDEX_BITS   = 4
+    parameter integer MEM_INDEX_BITS   = 4,
+    parameter integer SSN_WIDTH        = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -90,7 +91,7 @@ module bdf_regfile #(
     input wire [ 7:0] seq_cfg_code,
     input wire [ 2:0] seq_cfg_session,
     input wire        seq_evt_hs_timeout,
-    input wire [ 1:0] seq_abort_source,
+    input wire [ 2:0] seq_abort_source,
     input wire        seq_res_clear,
     input wire        seq_res_ran,
     input wire        seq_res_aborted,
@@ -112,7 +113,19 @@ module bdf_regfile #(
     input  wire                      mb_win_we,
     input  wire [MEM_INDEX_BITS-1:0] mb_win_wr_index,
     input  wire [               2:0] mb_win_wr_word,
-    input  wire [              31:0] mb_win_wdata
+    input  wire [              31:0] mb_win_wdata,
+
+    output wire        rf_ssn_source,
+    output wire        rf_ssn_node_en,
+    output wire        rf_ssn_rx_en,
+    output wire        rf_ssn_tx_en,
+    output wire [ 7:0] rf_ssn_packet_m1,
+    output wire [12:0] rf_ssn_offset,
+    input  wire        ssn_overrun,
+    input  wire        ssn_in_step,
+    input  wire        ssn_node_on,
+    input  wire [23:0] ssn_rx_count,
+    input  wire [23:0] ssn_tx_count
 );
 
   `include "bdf_regmap.vh"
@@ -131,6 +144,7 @@ module bdf_regfile #(
   localparam [15:0] TP_LIMIT = RM_TP_BASE + NUM_SESSIONS[15:0] * RM_TP_STRIDE;
   localparam [15:0] GOLDEN_LIMIT = RM_GOLDEN_BASE + GOLDEN_DEPTH[15:0] * RM_GOLDEN_STRIDE;
   localparam [15:0] MEM_LIMIT = RM_MEM_BASE + NUM_MEMS[15:0] * RM_MEM_STRIDE;
+  localparam [15:0] STREAM_LIMIT = RM_STREAM_BASE + RM_STREAM_WORDS[15:0] * 16'd4;
   localparam [15:0] SESSION_WORD_MAP = (16'd2 << RM_SESS_MEM_SET[5:2]) - 16'd1;
   localparam [2:0] MEM_FIRST_RW_WORD = RM_MEM_FIRST_RW_WORD[2:0];
   localparam [7:0] TP_CTRL_WORD_MAP = (TP_CTRL_WORDS >= 8) ? 8'hFF : (8'd1 << TP_CTRL_WORDS) - 8'd1;
@@ -151,7 +165,8 @@ module bdf_regfile #(
   localparam [31:0] PARAM2_VALUE = NUM_SESSIONS | (NUM_SEEDS << 8) | (GOLDEN_DEPTH << 16);
   localparam [31:0] PARAM3_VALUE = NUM_TP_CTRL | (NUM_TP_OBS << 16);
   localparam [31:0] PARAM4_VALUE = (NUM_MEMS << RM_PARAM4_NUM_MEMS_LSB) |
-      (MBIST_ADDR_WIDTH << RM_PARAM4_ADDR_WIDTH_LSB) | (MBIST_PIPE << RM_PARAM4_PIPE_LSB);
+      (MBIST_ADDR_WIDTH << RM_PARAM4_ADDR_WIDTH_LSB) | (MBIST_PIPE << RM_PARAM4_PIPE_LSB) |
+      (SSN_WIDTH << RM_PARAM4_SSN_WIDTH_LSB);
 
   // Read windows
   localparam integer SEL_GLOBAL = 0;
@@ -162,7 +177,8 @@ module bdf_regfile #(
   localparam integer SEL_TP_CTRL = 5;
   localparam integer SEL_TP_OBS = 6;
   localparam integer SEL_MEM = 7;
-  localparam integer SEL_COUNT = 8;
+  localparam integer SEL_STREAM = 8;
+  localparam integer SEL_COUNT = 9;
 
   reg apb_rsp_valid_q;
   reg apb_rsp_error_q;
@@ -182,6 +198,7 @@ module bdf_regfile #(
   reg [31:0] error_info_q;
   reg [31:0] shift_cfg_q;
   reg [31:0] timeout_q;
+  reg ssn_overrun_q;
 
   wire golden_busy;
   wire golden_done;
@@ -194,6 +211,7 @@ module bdf_regfile #(
   wire [31:0] tp_ctrl_read_data;
   wire [31:0] tp_obs_read_data;
   wire [31:0] mem_read_data;
+  wire [31:0] stream_read_data;
 
   // Find the requests that need the golden RAM
   wire locked = seq_busy || start_pending_q;
@@ -227,6 +245,7 @@ module bdf_regfile #(
   wire in_tp = req_addr >= RM_TP_BASE && req_addr < TP_LIMIT;
   wire in_golden = req_addr >= RM_GOLDEN_BASE && req_addr < GOLDEN_LIMIT;
   wire in_mem = req_addr >= RM_MEM_BASE && req_addr < MEM_LIMIT;
+  wire in_stream = req_addr >= RM_STREAM_BASE && req_addr < STREAM_LIMIT;
 
   // Decode the global registers
   wire [7:0] global_word = req_addr[9:2];
@@ -257,6 +276,11 @@ module bdf_regfile #(
   wire tp_obs_mapped = in_tp && req_addr[TP_OBS_BIT] && TP_OBS_WORD_MAP[req_addr[4:2]];
   wire mem_read_only = in_mem && (req_addr[4:2] < MEM_FIRST_RW_WORD);
 
+  // Decode the stream window
+  wire hit_stream_ctrl = in_stream && req_addr[4:2] == RM_STREAM_CTRL[4:2];
+  wire hit_stream_node = in_stream && req_addr[4:2] == RM_STREAM_NODE[4:2];
+  wire stream_read_only = in_stream && !hit_stream_ctrl && !hit_stream_node;
+
   wire [SEL_COUNT-1:0] window;
   assign window[SEL_GLOBAL]  = global_mapped;
   assign window[SEL_SESSION] = session_mapped;
@@ -266,16 +290,20 @@ module bdf_regfile #(
   assign window[SEL_TP_CTRL] = tp_ctrl_mapped;
   assign window[SEL_TP_OBS]  = tp_obs_mapped;
   assign window[SEL_MEM]     = in_mem;
+  assign window[SEL_STREAM]  = in_stream;
 
   wire mapped = |window || in_golden;
-  wire read_only = global_read_only || in_result || mem_read_only;
+  wire read_only = global_read_only || in_result || mem_read_only || stream_read_only;
 
   // Check the command keys and the lock
   wire full_strobe = req_strb == 4'b1111;
   wire key_start = full_strobe && req_wdata == RM_KEY_START;
   wire key_abort = full_strobe && req_wdata == RM_KEY_ABORT;
 
-  wire write_error = !mapped || read_only ||
+  // Refuse node fields while the node runs on them
+  wire node_refused = hit_stream_node && rf_ssn_node_en;
+
+  wire write_error = !mapped || read_only || node_refused ||
       (hit_ctrl ? !(key_abort || (key_start && !locked)) : locked);
   wire error = req_write ? write_error : !mapped;
 
@@ -386,6 +414,7 @@ module bdf_regfile #(
     sticky_set[RM_STICKY_CONFIG_ERROR_BIT] = seq_evt_cfg_error;
     sticky_set[RM_STICKY_HANDSHAKE_TIMEOUT_BIT] = seq_evt_hs_timeout;
     sticky_set[RM_STICKY_MEM_REPAIRED_BIT] = seq_res_mem_repaired;
+    sticky_set[RM_STICKY_STREAM_ERROR_BIT] = ssn_overrun && !ssn_overrun_q;
   end
 
   wire [31:0] sticky_clear = (register_write && hit_sticky) ? (req_wdata & write_mask) : 32'd0;
@@ -393,11 +422,13 @@ module bdf_regfile #(
   // Update sticky status, an event wins over a clear in the same cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sticky_q <= 32'd0;
-      rf_irq   <= 1'b0;
+      sticky_q      <= 32'd0;
+      rf_irq        <= 1'b0;
+      ssn_overrun_q <= 1'b0;
     end else begin
-      sticky_q <= ((sticky_q & ~sticky_clear) | sticky_set) & STICKY_MASK;
-      rf_irq   <= |(sticky_q & irq_en_q);
+      sticky_q      <= ((sticky_q & ~sticky_clear) | sticky_set) & STICKY_MASK;
+      rf_irq        <= |(sticky_q & irq_en_q);
+      ssn_overrun_q <= ssn_overrun;
     end
   end
 
@@ -462,7 +493,8 @@ module bdf_regfile #(
       ({32{read_sel_q[SEL_MASK]}} & mask_read_data) |
       ({32{read_sel_q[SEL_TP_CTRL]}} & tp_ctrl_read_data) |
       ({32{read_sel_q[SEL_TP_OBS]}} & tp_obs_read_data) |
-      ({32{read_sel_q[SEL_MEM]}} & mem_read_data);
+      ({32{read_sel_q[SEL_MEM]}} & mem_read_data) |
+      ({32{read_sel_q[SEL_STREAM]}} & stream_read_data);
 
   assign apb_rsp_valid = apb_rsp_valid_q;
   assign apb_rsp_error = apb_rsp_error_q;
@@ -579,6 +611,28 @@ module bdf_regfile #(
       .mb_win_wr_index(mb_win_wr_index),
       .mb_win_wr_word(mb_win_wr_word),
       .mb_win_wdata(mb_win_wdata)
+  );
+
+  bdf_regfile_stream u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_write(register_write && hit_stream_ctrl),
+      .node_write(register_write && hit_stream_node),
+      .write_data(req_wdata),
+      .write_mask(write_mask),
+      .read_address(read_address_q[2:0]),
+      .read_data(stream_read_data),
+      .ssn_overrun(ssn_overrun),
+      .ssn_in_step(ssn_in_step),
+      .ssn_node_on(ssn_node_on),
+      .ssn_rx_count(ssn_rx_count),
+      .ssn_tx_count(ssn_tx_count),
+      .rf_ssn_source(rf_ssn_source),
+      .rf_ssn_node_en(rf_ssn_node_en),
+      .rf_ssn_rx_en(rf_ssn_rx_en),
+      .rf_ssn_tx_en(rf_ssn_tx_en),
+      .rf_ssn_packet_m1(rf_ssn_packet_m1),
+      .rf_ssn_offset(rf_ssn_offset)
   );
 
   bdf_regfile_golden #(

@@ -43,6 +43,7 @@
 #define BDF_GOLDEN_STRIDE    0x0008u
 #define BDF_MEM_BASE         0x6000u
 #define BDF_MEM_STRIDE       0x0020u
+#define BDF_STREAM_BASE      0x7000u
 
 /* Window entries */
 #define BDF_SESSION_ADDR(s, offset) (BDF_SESSION_BASE + (s) * BDF_SESSION_STRIDE + (offset))
@@ -132,6 +133,8 @@
 #define BDF_PARAM4_MBIST_ADDR_WIDTH_MASK  0x00001F00u
 #define BDF_PARAM4_MBIST_PIPE_SHIFT       16u
 #define BDF_PARAM4_MBIST_PIPE_MASK        0x00070000u
+#define BDF_PARAM4_SSN_WIDTH_SHIFT        24u
+#define BDF_PARAM4_SSN_WIDTH_MASK         0x3F000000u
 #define BDF_PARAM4_ADDR_WIDTH_SHIFT       BDF_PARAM4_MBIST_ADDR_WIDTH_SHIFT
 #define BDF_PARAM4_PIPE_SHIFT             BDF_PARAM4_MBIST_PIPE_SHIFT
 
@@ -176,7 +179,9 @@
 #define BDF_STICKY_HANDSHAKE_TIMEOUT     (1u << BDF_STICKY_HANDSHAKE_TIMEOUT_BIT)
 #define BDF_STICKY_MEM_REPAIRED_BIT      6u
 #define BDF_STICKY_MEM_REPAIRED          (1u << BDF_STICKY_MEM_REPAIRED_BIT)
-#define BDF_STICKY_WIDTH                 7u
+#define BDF_STICKY_STREAM_ERROR_BIT      7u
+#define BDF_STICKY_STREAM_ERROR          (1u << BDF_STICKY_STREAM_ERROR_BIT)
+#define BDF_STICKY_WIDTH                 8u
 #define BDF_STICKY_MASK                  ((1u << BDF_STICKY_WIDTH) - 1u)
 
 /* ERROR_INFO fields */
@@ -207,6 +212,12 @@
 #define BDF_CFG_ERR_MEM_SET       16u
 #define BDF_CFG_ERR_ALGORITHM     17u
 #define BDF_CFG_ERR_BACKGROUNDS   18u
+#define BDF_CFG_ERR_STREAM_TIMEOUT   19u
+#define BDF_CFG_ERR_STREAM_OVERRUN   20u
+#define BDF_CFG_ERR_STREAM_FIELD     21u
+#define BDF_CFG_ERR_STREAM_RX_OFF    22u
+#define BDF_CFG_ERR_STREAM_TX_OFF    23u
+#define BDF_CFG_ERR_STREAM_BANDWIDTH 24u
 
 /* Abort sources in ERROR_INFO */
 #define BDF_ABORT_SRC_NONE      0u
@@ -314,5 +325,39 @@
 /* Interval fields */
 #define BDF_INTERVAL_WIDTH 16u
 #define BDF_INTERVAL_MASK  ((1u << BDF_INTERVAL_WIDTH) - 1u)
+
+/* Stream registers */
+#define BDF_STREAM_CTRL     0x7000u
+#define BDF_STREAM_NODE     0x7004u
+#define BDF_STREAM_STATUS   0x7008u
+#define BDF_STREAM_RX_COUNT 0x700Cu
+#define BDF_STREAM_TX_COUNT 0x7010u
+#define BDF_STREAM_WORDS    5u
+
+/* STREAM_CTRL fields */
+#define BDF_STREAM_SOURCE_BIT  0u
+#define BDF_STREAM_SOURCE      (1u << BDF_STREAM_SOURCE_BIT)
+#define BDF_STREAM_NODE_EN_BIT 1u
+#define BDF_STREAM_NODE_EN     (1u << BDF_STREAM_NODE_EN_BIT)
+
+/* STREAM_NODE fields, written only while the node is disabled */
+#define BDF_STREAM_RX_EN_BIT    0u
+#define BDF_STREAM_RX_EN        (1u << BDF_STREAM_RX_EN_BIT)
+#define BDF_STREAM_TX_EN_BIT    1u
+#define BDF_STREAM_TX_EN        (1u << BDF_STREAM_TX_EN_BIT)
+#define BDF_STREAM_PACKET_SHIFT 8u
+#define BDF_STREAM_PACKET_MASK  (0xFFu << BDF_STREAM_PACKET_SHIFT)
+#define BDF_STREAM_OFFSET_SHIFT 16u
+#define BDF_STREAM_OFFSET_MASK  (0x1FFFu << BDF_STREAM_OFFSET_SHIFT)
+
+/* STREAM_STATUS bits and the word counts */
+#define BDF_STREAM_OVERRUN_BIT 0u
+#define BDF_STREAM_OVERRUN     (1u << BDF_STREAM_OVERRUN_BIT)
+#define BDF_STREAM_IN_STEP_BIT 1u
+#define BDF_STREAM_IN_STEP     (1u << BDF_STREAM_IN_STEP_BIT)
+#define BDF_STREAM_NODE_ON_BIT 2u
+#define BDF_STREAM_NODE_ON     (1u << BDF_STREAM_NODE_ON_BIT)
+#define BDF_STREAM_COUNT_WIDTH 24u
+#define BDF_STREAM_COUNT_MASK  ((1u << BDF_STREAM_COUNT_WIDTH) - 1u)
 
 #endif

@@ -30,7 +30,7 @@ module bdf_answer_formal #(
     input logic [ 7:0] seq_cfg_code,
     input logic [ 2:0] seq_cfg_session,
     input logic        seq_evt_hs_timeout,
-    input logic [ 1:0] seq_abort_source,
+    input logic [ 2:0] seq_abort_source,
     input logic        seq_res_clear,
     input logic        seq_res_ran,
     input logic        seq_res_aborted,
@@ -49,7 +49,12 @@ module bdf_answer_formal #(
     input logic        mb_win_we,
     input logic [ 3:0] mb_win_wr_index,
     input logic [ 2:0] mb_win_wr_word,
-    input logic [31:0] mb_win_wdata
+    input logic [31:0] mb_win_wdata,
+    input logic        ssn_overrun,
+    input logic        ssn_in_step,
+    input logic        ssn_node_on,
+    input logic [23:0] ssn_rx_count,
+    input logic [23:0] ssn_tx_count
 );
 
   localparam integer NUM_CHAINS = 4;
@@ -205,7 +210,18 @@ module bdf_answer_formal #(
       .mb_win_we(mb_win_we),
       .mb_win_wr_index(mb_win_wr_index),
       .mb_win_wr_word(mb_win_wr_word),
-      .mb_win_wdata(mb_win_wdata)
+      .mb_win_wdata(mb_win_wdata),
+      .rf_ssn_source(),
+      .rf_ssn_node_en(),
+      .rf_ssn_rx_en(),
+      .rf_ssn_tx_en(),
+      .rf_ssn_packet_m1(),
+      .rf_ssn_offset(),
+      .ssn_overrun(ssn_overrun),
+      .ssn_in_step(ssn_in_step),
+      .ssn_node_on(ssn_node_on),
+      .ssn_rx_count(ssn_rx_count),
+      .ssn_tx_count(ssn_tx_count)
   );
 
   // Space the golden prefetches as the pattern period does. Prefetches four cycles apart

@@ -33,7 +33,7 @@ module bdf_lock_formal (
     input logic [ 7:0] seq_cfg_code,
     input logic [ 2:0] seq_cfg_session,
     input logic        seq_evt_hs_timeout,
-    input logic [ 1:0] seq_abort_source,
+    input logic [ 2:0] seq_abort_source,
     input logic        seq_res_clear,
     input logic        seq_res_ran,
     input logic        seq_res_aborted,
@@ -44,7 +44,12 @@ module bdf_lock_formal (
     input logic [15:0] diag_res_interval,
     input logic [23:0] diag_res_pattern,
     input logic [15:0] diag_res_signature,
-    input logic        diag_evt_fail
+    input logic        diag_evt_fail,
+    input logic        ssn_overrun,
+    input logic        ssn_in_step,
+    input logic        ssn_node_on,
+    input logic [23:0] ssn_rx_count,
+    input logic [23:0] ssn_tx_count
 );
 
   `include "bdf_regmap.vh"
@@ -155,6 +160,12 @@ module bdf_lock_formal (
     logic                  rf_abort;
     logic                  rf_abort_tap;
     logic                  rf_irq;
+    logic                  rf_ssn_source;
+    logic                  rf_ssn_node_en;
+    logic                  rf_ssn_rx_en;
+    logic                  rf_ssn_tx_en;
+    logic [           7:0] rf_ssn_packet_m1;
+    logic [          12:0] rf_ssn_offset;
 
     bdf_apb_slave u_apb_slave (
         .clk(clk),
@@ -282,7 +293,18 @@ module bdf_lock_formal (
         .mb_win_we(1'b0),
         .mb_win_wr_index(4'd0),
         .mb_win_wr_word(3'd0),
-        .mb_win_wdata(32'd0)
+        .mb_win_wdata(32'd0),
+        .rf_ssn_source(rf_ssn_source),
+        .rf_ssn_node_en(rf_ssn_node_en),
+        .rf_ssn_rx_en(rf_ssn_rx_en),
+        .rf_ssn_tx_en(rf_ssn_tx_en),
+        .rf_ssn_packet_m1(rf_ssn_packet_m1),
+        .rf_ssn_offset(rf_ssn_offset),
+        .ssn_overrun(ssn_overrun),
+        .ssn_in_step(ssn_in_step),
+        .ssn_node_on(ssn_node_on),
+        .ssn_rx_count(ssn_rx_count),
+        .ssn_tx_count(ssn_tx_count)
     );
 
     assign start[copy] = rf_start;
@@ -324,7 +346,13 @@ module bdf_lock_formal (
       rf_start_tap,
       rf_abort,
       rf_abort_tap,
-      rf_irq
+      rf_irq,
+      rf_ssn_source,
+      rf_ssn_node_en,
+      rf_ssn_rx_en,
+      rf_ssn_tx_en,
+      rf_ssn_packet_m1,
+      rf_ssn_offset
     });
   end
 

@@ -13,6 +13,7 @@ module bdf_tb_top #(
     parameter integer NUM_TP_CTRL   = 16,
     parameter integer NUM_TP_OBS    = 16,
     parameter integer CPU_IN_CUT    = 0,
+    parameter integer SSN_WIDTH     = 8,
 
     parameter integer         NUM_MEMS         = 4,
     parameter integer         MBIST_ADDR_WIDTH = 12,
@@ -73,6 +74,10 @@ module bdf_tb_top #(
     output wire       irq,
     output wire [7:0] x_src,
 
+    input  wire                 ssn_clk,
+    input  wire [SSN_WIDTH-1:0] ssn_data_in,
+    output wire [SSN_WIDTH-1:0] ssn_data_out,
+
     output wire [                 2:0] mbist_cmd_op,
     output wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
     output wire                        mbist_cmd_data,
@@ -100,8 +105,9 @@ module bdf_tb_top #(
   reg         tb_clocks_on;
   wire        tb_clk;
   wire        tb_tck;
+  wire        tb_ssn_clk;
 
-  // Hold both clocks low until the testbench turns them on
+  // Hold the clocks low until the testbench turns them on
   // Each module's copy of a port starts from its own random value in Verilator, so a clock
   // that is high at time zero gives a rising edge before any reset, on which the bound
   // checkers sample random state. cocotb sets tb_clocks_on once the resets are asserted.
@@ -109,6 +115,7 @@ module bdf_tb_top #(
 
   assign tb_clk = clk & tb_clocks_on;
   assign tb_tck = tck & tb_clocks_on;
+  assign tb_ssn_clk = ssn_clk & tb_clocks_on;
 
   // Step the X source on the falling edge
   // The CUT clocks rise with clk, so x_src is stable at every capture edge.
@@ -138,6 +145,7 @@ module bdf_tb_top #(
       .NUM_TP_CTRL     (NUM_TP_CTRL),
       .NUM_TP_OBS      (NUM_TP_OBS),
       .CPU_IN_CUT      (CPU_IN_CUT),
+      .SSN_WIDTH       (SSN_WIDTH),
       .NUM_MEMS        (NUM_MEMS),
       .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
       .MEM_ADDR_WIDTH  (MEM_ADDR_WIDTH),
@@ -175,6 +183,9 @@ module bdf_tb_top #(
       .rst_req             (rst_req),
       .rst_ack             (rst_ack),
       .irq                 (irq),
+      .ssn_clk             (tb_ssn_clk),
+      .ssn_data_in         (ssn_data_in),
+      .ssn_data_out        (ssn_data_out),
       .mbist_cmd_op        (mbist_cmd_op),
       .mbist_cmd_addr      (mbist_cmd_addr),
       .mbist_cmd_data      (mbist_cmd_data),

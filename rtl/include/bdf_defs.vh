@@ -117,8 +117,8 @@ localparam [3:0] TAP_IR_CAPTURE = 4'b0101;
 localparam integer TAP_IDCODE_WIDTH = 32;
 
 // IJTAG network
-localparam integer TAP_SIB_COUNT = 8;
-localparam integer TAP_SIB_INDEX_WIDTH = 3;
+localparam integer TAP_SIB_COUNT = 9;
+localparam integer TAP_SIB_INDEX_WIDTH = 4;
 localparam integer TAP_SEGMENT_WIDTH = 52;
 
 // IJTAG segment fields

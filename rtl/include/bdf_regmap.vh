@@ -114,7 +114,7 @@ localparam integer RM_STICKY_CONFIG_ERROR_BIT = 4;
 localparam integer RM_STICKY_HANDSHAKE_TIMEOUT_BIT = 5;
 localparam integer RM_STICKY_MEM_REPAIRED_BIT = 6;
 localparam integer RM_STICKY_STREAM_ERROR_BIT = 7;
-localparam integer RM_STICKY_WIDTH = 7;
+localparam integer RM_STICKY_WIDTH = 8;
 
 // ERROR_INFO fields
 localparam integer RM_ERROR_CODE_LSB = 0;
