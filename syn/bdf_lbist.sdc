@@ -3,8 +3,10 @@
 # Clocks
 set clk_period 15.625
 set tck_period 62.5
+set ssn_period 15.625
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
+create_clock -name ssn_clk -period $ssn_period [get_ports ssn_clk]
 
 # Gated domain clocks leave through the clock gates
 # Name them by index, because get_ports does not return the bits in order. Their source
@@ -16,8 +18,28 @@ for {set domain 0} {$domain < $domains} {incr domain} {
     -combinational [get_ports "cut_clk\[$domain\]"]
 }
 
-# The TAP side meets the clk side only through two-flop synchronizers
-set_clock_groups -asynchronous -group [get_clocks {clk cut_clk_*}] -group [get_clocks tck]
+# Clock domain crossings
+# Every path between the groups goes through one of these crossings, each safe without a
+# timing check between the clocks:
+# - The bridge request and acknowledge between clk and tck pass two-flop synchronizers,
+#   and the request data is held stable while the request is high.
+# - Both stream FIFOs pass gray-coded pointers through two-flop synchronizers, and a word
+#   is read only after the pointer that covers it has crossed. The pointer bits must
+#   arrive within one period of each other. OpenSTA takes no -datapath_only and applies
+#   no set_max_delay between asynchronous groups, so this skew is not timed here. The
+#   pointer paths are a flop and a wire inside the stream wrapper, far below a period.
+# - The FIFO empty request and answer and the node enable cross as levels through
+#   two-flop synchronizers.
+# - The node fields (receive and transmit enables, packet length, field offset) reach the
+#   ssn_clk side unsynchronized. The register file refuses every write to them while the
+#   node is enabled, and the node reads them only after its synchronized enable has risen.
+# - The overrun, in-step and node-enabled status levels cross to clk through two-flop
+#   synchronizers.
+# - The ssn_clk reset synchronizer releases from the rst_n port, which is false below.
+# ssn_clk shares its reference with clk in stream mode but comes at any phase, so it is
+# asynchronous to clk as well as to tck.
+set_clock_groups -asynchronous -group [get_clocks {clk cut_clk_*}] -group [get_clocks tck] \
+  -group [get_clocks ssn_clk]
 
 # Port budgets as a fraction of the clk period
 set in_max [expr {0.30 * $clk_period}]
@@ -95,6 +117,26 @@ set_input_delay -clock tck -max [expr {0.30 * $tck_period}] [get_ports {tms tdi}
 set_input_delay -clock tck -min [expr {0.05 * $tck_period}] [get_ports {tms tdi}]
 set_output_delay -clock tck -max [expr {0.30 * $tck_period}] [get_ports {tdo tdo_en}]
 set_output_delay -clock tck -min 0.0 [get_ports {tdo tdo_en}]
+
+# Streaming scan bus
+# The inputs are timed against the rising edge of ssn_clk with the budget of the hop from
+# the previous die: valid from 1.0 ns after the edge until 2.0 ns before the next one.
+# The outputs leave from falling-edge flops, so they are timed against the falling edge:
+# 3.0 ns after it at most for the next die, and never before it for its hold margin.
+set ssn_in_setup 2.0
+set ssn_in_hold 1.0
+set ssn_out_max 3.0
+set ssn_out_min 0.0
+set_input_delay -clock ssn_clk -max [expr {$ssn_period - $ssn_in_setup}] [get_ports {ssn_data_in[*]}]
+set_input_delay -clock ssn_clk -min $ssn_in_hold [get_ports {ssn_data_in[*]}]
+set_output_delay -clock ssn_clk -clock_fall -max [expr {$ssn_period - $ssn_out_max}] \
+  [get_ports {ssn_data_out[*]}]
+set_output_delay -clock ssn_clk -clock_fall -min [expr {-$ssn_out_min}] [get_ports {ssn_data_out[*]}]
+
+# The pass-through flops sample at the rising edge and drive the falling-edge output
+# flops, which gives half an ssn_clk period (7.8 ns) to a path of one flop and a
+# multiplexer, so they carry no exception. They have no reset, so the rst_n false path
+# below does not reach them.
 
 # Asynchronous resets are synchronized inside the block
 set_false_path -from [get_ports {rst_n trst_n}]

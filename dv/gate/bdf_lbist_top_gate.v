@@ -13,6 +13,7 @@ module bdf_lbist_top #(
     parameter integer        NUM_TP_CTRL      = 16,
     parameter integer        NUM_TP_OBS       = 16,
     parameter integer        CPU_IN_CUT       = 0,
+    parameter integer        SSN_WIDTH        = 8,
     parameter integer        NUM_MEMS         = 4,
     parameter integer        MBIST_ADDR_WIDTH = 12,
     parameter         [79:0] MEM_ADDR_WIDTH   = 80'h0000000000000003214C,
@@ -56,6 +57,10 @@ module bdf_lbist_top #(
     input  wire rst_ack,
 
     output wire irq,
+
+    input  wire                 ssn_clk,
+    input  wire [SSN_WIDTH-1:0] ssn_data_in,
+    output wire [SSN_WIDTH-1:0] ssn_data_out,
 
     output wire [                 2:0] mbist_cmd_op,
     output wire [MBIST_ADDR_WIDTH-1:0] mbist_cmd_addr,
@@ -107,6 +112,9 @@ module bdf_lbist_top #(
       .rst_req             (rst_req),
       .rst_ack             (rst_ack),
       .irq                 (irq),
+      .ssn_clk             (ssn_clk),
+      .ssn_data_in         (ssn_data_in),
+      .ssn_data_out        (ssn_data_out),
       .mbist_cmd_op        (mbist_cmd_op),
       .mbist_cmd_addr      (mbist_cmd_addr),
       .mbist_cmd_data      (mbist_cmd_data),

@@ -37,13 +37,14 @@ async def reset_from_x_test(dut):
 
     # Drive every input to a known value with both resets released
     for name in ("PSEL", "PENABLE", "PWRITE", "PADDR", "PWDATA", "PSTRB", "PPROT", "tdi",
-                 "chan_in", "rst_ack", "func_rst_n"):
+                 "chan_in", "ssn_data_in", "rst_ack", "func_rst_n"):
         getattr(dut, name).value = 0
     dut.tms.value = 1
     dut.rst_n.value = 1
     dut.trst_n.value = 1
     Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
     Clock(dut.tck, TCK_PERIOD_PS, unit="ps").start(start_high=False)
+    Clock(dut.ssn_clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
 
     # Show that the check sees the power-up X before any reset
     await ClockCycles(dut.clk, RESET_CYCLES)

@@ -312,3 +312,63 @@ def test_comparison_detects_each_change(sources, header_values):
         del changed[name]
         assert compare(expected, changed) == [f"{name} missing from the header"]
     print(f"each of {len(expected)} values is caught when changed or removed")
+
+
+# Header masks of the fields that the specification's register tables list, in the order of
+# the table cells
+SPEC_FIELDS = {
+    "STICKY": ["BDF_STICKY_DONE", "BDF_STICKY_FAIL", "BDF_STICKY_ABORTED", "BDF_STICKY_TIMEOUT",
+               "BDF_STICKY_CONFIG_ERROR", "BDF_STICKY_HANDSHAKE_TIMEOUT",
+               "BDF_STICKY_MEM_REPAIRED", "BDF_STICKY_STREAM_ERROR"],
+    "IRQ_EN": ["BDF_STICKY_MASK"],
+    "STREAM_CTRL": ["BDF_STREAM_SOURCE", "BDF_STREAM_NODE_EN"],
+    "STREAM_NODE": ["BDF_STREAM_RX_EN", "BDF_STREAM_TX_EN", "BDF_STREAM_PACKET_MASK",
+                    "BDF_STREAM_OFFSET_MASK"],
+    "STREAM_STATUS": ["BDF_STREAM_OVERRUN", "BDF_STREAM_IN_STEP", "BDF_STREAM_NODE_ON"],
+    "STREAM_RX_COUNT": ["BDF_STREAM_COUNT_MASK"],
+    "STREAM_TX_COUNT": ["BDF_STREAM_COUNT_MASK"],
+}
+BIT_RANGE = re.compile(r"\[(\d+)(?::(\d+))?\]")
+
+
+def parse_register_rows(path, names):
+    """Return {register: (address, [field masks])} from the specification's register tables."""
+    text = path.read_text()
+    rows = {}
+    for name in names:
+        found = re.findall(
+            r"\* - (0x[0-9A-Fa-f]+)\s*\n\s*- ``" + name + r"``\s*\n"
+            r"\s*- (?:RO|RW|RW1C|WO)\s*\n\s*- [^\n]+\n\s*- ([^\n]+)",
+            text,
+        )
+        assert len(found) == 1, f"{name}: {len(found)} register rows in the specification"
+        address, cell = found[0]
+        masks = []
+        for high, low in BIT_RANGE.findall(cell):
+            low = int(low) if low else int(high)
+            masks.append(mask(int(high) - low + 1, low))
+        assert masks, f"fields of {name} not understood: {cell!r}"
+        rows[name] = (int(address, 16), masks)
+    return rows
+
+
+def test_header_matches_specification_fields(header_values):
+    """Register addresses and field positions of the specification against the header."""
+    rows = parse_register_rows(INTERFACE, SPEC_FIELDS)
+    problems = []
+    for name, (address, masks) in rows.items():
+        print(f"{name} at {address:#06x}: {len(masks)} fields in the specification")
+        header_address = header_values.get(f"BDF_{name}")
+        if header_address != address:
+            problems.append(f"BDF_{name} is {header_address}, the specification gives "
+                            f"{address:#06x}")
+        fields = SPEC_FIELDS[name]
+        if len(masks) != len(fields):
+            problems.append(f"{name}: {len(masks)} fields in the specification, "
+                            f"{len(fields)} expected")
+            continue
+        for field, expected in zip(fields, masks):
+            actual = header_values.get(field)
+            if actual != expected:
+                problems.append(f"{field} is {actual}, the specification gives {expected:#x}")
+    assert not problems, "\n".join(problems)

@@ -27,7 +27,13 @@ bind bdf_lbist_top bdf_top_checker #(
     .mbist_cmd_pass(mbist_cmd_pass),
     .mbist_cmd_repair(mbist_cmd_repair),
     .mbist_mem_sel(mbist_mem_sel),
-    .mbist_chain_si(mbist_chain_si)
+    .mbist_chain_si(mbist_chain_si),
+    .ssn_stream(ssn_stream),
+    .rf_ssn_node_en(rf_ssn_node_en),
+    .rf_ssn_rx_en(rf_ssn_rx_en),
+    .rf_ssn_tx_en(rf_ssn_tx_en),
+    .rf_ssn_packet_m1(rf_ssn_packet_m1),
+    .rf_ssn_offset(rf_ssn_offset)
 );
 
 bind bdf_lbist_top bdf_apb_checker #(
@@ -168,6 +174,7 @@ bind bdf_lbist_top bdf_tap_checker u_tap_checker (
     .tap_ir(u_tap.tap_ir_q),
     .tap_ir_shift(u_tap.tap_ir_shift_q),
     .ijtag_open({
+      u_ijtag.g_sib[8].ijtag_open_q,
       u_ijtag.g_sib[7].ijtag_open_q,
       u_ijtag.g_sib[6].ijtag_open_q,
       u_ijtag.g_sib[5].ijtag_open_q,
@@ -244,7 +251,7 @@ bind bdf_regfile bdf_lock_checker u_lock_checker (
     .locked(locked),
     .abort_accept(abort_accept),
     .table_write(register_write && (session_mapped || in_seed || in_mask || tp_ctrl_mapped ||
-        tp_obs_mapped || in_mem)),
+        tp_obs_mapped || in_mem || in_stream)),
     .golden_write(golden_start && req_write),
     .run_cfg_q(run_cfg_q),
     .irq_en_q(irq_en_q),

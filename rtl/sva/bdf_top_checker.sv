@@ -28,7 +28,14 @@ module bdf_top_checker #(
     input wire                        mbist_cmd_pass,
     input wire                        mbist_cmd_repair,
     input wire [        NUM_MEMS-1:0] mbist_mem_sel,
-    input wire                        mbist_chain_si
+    input wire                        mbist_chain_si,
+
+    input wire        ssn_stream,
+    input wire        rf_ssn_node_en,
+    input wire        rf_ssn_rx_en,
+    input wire        rf_ssn_tx_en,
+    input wire [ 7:0] rf_ssn_packet_m1,
+    input wire [12:0] rf_ssn_offset
 );
 
   // Arm the checks once reset has been seen
@@ -84,5 +91,20 @@ module bdf_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $fell(
       rst_req
   ) |-> !cut_test_mode);
+
+  // The tester channels are quiet in stream mode
+  a_channels_quiet_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+      ssn_stream |-> chan_out == '0 && !chan_strobe);
+
+  // The node fields hold while the node is enabled, because they cross to ssn_clk without
+  // a synchronizer
+  a_node_fields_hold_while_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
+      rf_ssn_node_en && $past(
+      rf_ssn_node_en
+  ) |-> $stable(
+      {rf_ssn_rx_en, rf_ssn_tx_en, rf_ssn_packet_m1, rf_ssn_offset}
+  ));
 
 endmodule
