@@ -270,6 +270,8 @@ module bdf_lbist_top #(
   wire [              15:0] seq_interval;
   wire [               9:0] seq_golden_base;
   wire                      seq_run_start;
+  wire                      seq_abort;
+  wire [              13:0] seq_lead_extra;
 
   // Shift controller outputs
   wire                      shift_pulse_early;
@@ -290,6 +292,7 @@ module bdf_lbist_top #(
   wire                      shift_raw_end;
   wire                      shift_rx_take;
   wire                      shift_tx_push;
+  wire                      shift_cut;
   wire                      shift_chan_strobe;
 
   // Streaming scan node and link
@@ -610,6 +613,7 @@ module bdf_lbist_top #(
       .rf_ssn_packet_m1(rf_ssn_packet_m1),
       .rf_ssn_offset(rf_ssn_offset),
       .ssn_overrun(ssn_overrun),
+      .shift_cut(shift_cut),
       .shift_load_start(shift_load_start),
       .shift_raw_end(shift_raw_end),
       .shift_done(shift_done),
@@ -668,7 +672,9 @@ module bdf_lbist_top #(
       .seq_reseed_next(seq_reseed_next),
       .seq_interval(seq_interval),
       .seq_golden_base(seq_golden_base),
-      .seq_run_start(seq_run_start)
+      .seq_run_start(seq_run_start),
+      .seq_abort(seq_abort),
+      .seq_lead_extra(seq_lead_extra)
   );
 
   assign cut_test_mode = seq_test_mode;
@@ -721,11 +727,14 @@ module bdf_lbist_top #(
       .shift_raw_slice(shift_raw_slice),
       .shift_raw_first(shift_raw_first),
       .shift_raw_end(shift_raw_end),
+      .seq_abort(seq_abort),
+      .seq_lead_extra(seq_lead_extra),
       .ssn_stream(ssn_stream),
       .ssn_rx_ok(ssn_rx_ok),
       .ssn_tx_ok(ssn_tx_ok),
       .shift_rx_take(shift_rx_take),
-      .shift_tx_push(shift_tx_push)
+      .shift_tx_push(shift_tx_push),
+      .shift_cut(shift_cut)
   );
 
   bdf_occ #(
