@@ -9,7 +9,7 @@ from pathlib import Path
 from synth_report import read_sections
 
 PLATFORM = "ihp-sg13g2"
-CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5}
+CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5, "ssn_clk": 15.625}
 CUT_CLOCKS = "cut_clk"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
@@ -27,7 +27,7 @@ STAGES = {
 
 # Ports that carry no input or output delay, each with its reason
 UNTIMED_PORTS = [
-    (r"clk|tck", "clock source, timed through its clock tree"),
+    (r"clk|tck|ssn_clk", "clock source, timed through its clock tree"),
     (r"cut_clk\[\d+\]", "generated clock of a CUT domain, the reference edge of every CUT port delay"),
     (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
 ]

@@ -105,7 +105,7 @@ foreach name [lrange $unrouted 0 19] {
 # The cut_clk group holds the paths captured by every CUT domain clock.
 foreach {check delay} {setup max hold min} {
   foreach corner $::env(CORNERS) {
-    foreach clock {clk tck cut_clk} {
+    foreach clock {clk tck ssn_clk cut_clk} {
       puts "pnr_timing: $check, $clock, $corner corner"
       puts $summary "SECTION $check $clock $corner"
       set pattern [expr { $clock eq "cut_clk" ? "cut_clk_*" : $clock }]

@@ -4,7 +4,7 @@
 import sys
 from pathlib import Path
 
-CLOCKS = ("clk", "tck", "cut_clk")
+CLOCKS = ("clk", "tck", "ssn_clk", "cut_clk")
 TIMED = [("setup", clock, "slow") for clock in CLOCKS] + [("hold", clock, "fast") for clock in CLOCKS]
 PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
 LISTED_PATHS = 10

@@ -122,7 +122,7 @@ proc write_path { channel path_end } {
 # The cut_clk group holds the paths captured by every CUT domain clock.
 set checks {setup max slow hold min fast}
 foreach {check delay corner} $checks {
-  foreach clock {clk tck cut_clk} {
+  foreach clock {clk tck ssn_clk cut_clk} {
     puts "synth_timing: $check, $clock, $corner corner"
     puts $summary "SECTION $check $clock $corner"
     set pattern [expr { $clock eq "cut_clk" ? "cut_clk_*" : $clock }]
