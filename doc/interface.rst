@@ -2285,16 +2285,54 @@ that passes the configuration check begins its test entry (every clock gate clos
 edge ``S`` + 64 * (``NUM_SESSIONS`` + 1), however long the check took. In a stream run
 the lead-in of a top-up session is 32 * ``PACKET_CYCLES`` cycles longer than in pin mode,
 and its INIT steps and everything after them come that much later, so that the tester
-can fill the receive FIFO before the first INIT step. The exact edges of test entry,
-lead-in, tail and the gap between sessions are given in the table below.
+can fill the receive FIFO before the first INIT step.
+
+Every session of a stream run has a lead-in start ``LS`` and an end edge ``Z``. The
+lead-in of session 0 starts 7 edges after test entry begins, and the lead-in of every
+later session starts 7 edges after the end of the session before it. A re-run session
+adds its fast-forward ``F`` in front of its lead-in. A memory session has no lead-in,
+and its ``cut_se`` falls at its ``LS``. Within a session the pattern timeline applies unchanged: the loads follow
+shift pulse 0 of load 0 at the pattern period, each window's INIT edges stand at their
+offsets from ``W0``, and the raw unloads of a re-run follow Raw unload timing. ``E`` is the
+last shift pulse of a logic session: shift pulse ``L`` - 1 of the filler load in a BIST or
+top-up session, and the last pulse ``P_u(U - 1)`` of the raw unload of pattern ``p1`` - 1
+in a re-run session. ``q`` and ``R`` are those of the target session as in Diagnostic
+re-run, ``PC`` is ``PACKET_CYCLES``, and ``WN`` and ``INIT_eff`` are those of the
+session.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Edge in a stream run
-   * - test entry begins (every gate closes)
-     - ``S`` + 64 * (``NUM_SESSIONS`` + 1)
+   * - test entry begins (every gate enable falls, last mission pulse of ``cut_clk``)
+     - ``T0`` = ``S`` + 64 * (``NUM_SESSIONS`` + 1)
+   * - lead-in start ``LS`` of session 0
+     - ``T0`` + 7, plus ``F`` for a re-run session
+   * - lead-in start ``LS`` of a later session
+     - ``Z`` + 7 of the session before, plus ``F`` for a re-run session
+   * - fast-forward ``F`` of a re-run session
+     - 25 + ``q`` * ``L`` cycles, plus 24 when ``R`` is non-zero
+   * - shift pulse 0 of load 0, BIST and re-run session
+     - ``LS`` + ``DIV`` + ``H`` + ``WN`` + 1
+   * - shift pulse 0 of load 0, top-up session
+     - ``LS`` + ``DIV`` + ``H`` + ``WN`` + 1 + 32 * ``PC``
+   * - first INIT edge of a top-up session (ring cleared, INIT word 0 taken)
+     - ``LS`` + ``DIV`` + ``WN`` - ``INIT_eff`` + 32 * ``PC``, and INIT word ``i`` one edge later per word
+   * - end ``Z`` of a BIST, top-up or re-run session (its tail is ``DIV`` + 5 cycles from ``E``)
+     - ``E`` + ``DIV`` + 5
+   * - ``cut_se`` falls (``E0``) in a memory session
+     - ``LS``
+   * - end ``Z`` of a memory session
+     - the edge at which every ``cut_se`` rises, given in Memory BIST with repair, plus 1
+   * - stop of the exit handshake (every ``cut_se`` low)
+     - ``Z`` + 1 of the last session
+
+The lead-in of a BIST or re-run session therefore lasts ``DIV`` + ``H`` + ``WN`` + 1
+cycles from ``LS`` to the first shift pulse, and that of a top-up session 32 * ``PC``
+cycles more. A re-run session keeps to this timeline only while its raw unloads do not
+wait for the transmit FIFO. A wait moves every later edge of the run, which is why a
+top-up session after a re-run session with ``PC`` > ``DIV`` is refused.
 
 The bandwidth rule below lets a tester meet every word in time. Let ``T_k`` be the edge at
 which the block takes word ``k`` of the run in this timeline, counting every word of every

@@ -8,7 +8,8 @@ module bdf_seq #(
     parameter integer NUM_SESSIONS  = 4,
     parameter integer NUM_SEEDS     = 8,
     parameter integer GOLDEN_DEPTH  = 32,
-    parameter integer NUM_MEMS      = 4
+    parameter integer NUM_MEMS      = 4,
+    parameter integer SSN_WIDTH     = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +26,14 @@ module bdf_seq #(
     input wire [ 3:0] rf_se_pre,
     input wire [ 3:0] rf_se_post,
     input wire [23:0] rf_timeout,
+
+    input wire        rf_ssn_source,
+    input wire        rf_ssn_node_en,
+    input wire        rf_ssn_rx_en,
+    input wire        rf_ssn_tx_en,
+    input wire [ 7:0] rf_ssn_packet_m1,
+    input wire [12:0] rf_ssn_offset,
+    input wire        ssn_overrun,
 
     input wire [           1:0] rf_sess_mode,
     input wire [           7:0] rf_sess_domains,
@@ -50,6 +59,7 @@ module bdf_seq #(
     input wire shift_load_start,
     input wire shift_raw_end,
     input wire shift_done,
+    input wire shift_cut,
 
     input wire mb_done,
     input wire mb_res_fail,
@@ -72,17 +82,20 @@ module bdf_seq #(
     output wire [7:0] seq_cfg_code,
     output wire [2:0] seq_cfg_session,
     output wire       seq_evt_hs_timeout,
-    output wire [1:0] seq_abort_source,
+    output wire [2:0] seq_abort_source,
     output wire       seq_res_clear,
     output wire       seq_res_ran,
     output wire       seq_res_aborted,
     output wire       seq_res_mem_fail,
     output wire       seq_res_mem_repaired,
 
+    output wire seq_run_start,
     output wire seq_sess_start,
     output wire seq_mb_start,
     output wire seq_mb_abort,
     output wire seq_stop,
+    output wire seq_abort,
+    output wire [13:0] seq_lead_extra,
     output wire seq_scan_on,
     output wire seq_gates_open,
     output wire seq_tp_load,
@@ -121,6 +134,10 @@ module bdf_seq #(
   localparam integer PRESCALE_LAST_VALUE = TIMEOUT_UNIT_CYCLES - 1;
   localparam [HS_COUNT_BITS-1:0] HS_COUNT_LAST = HS_COUNT_LAST_VALUE[HS_COUNT_BITS-1:0];
   localparam [PRESCALE_BITS-1:0] PRESCALE_LAST = PRESCALE_LAST_VALUE[PRESCALE_BITS-1:0];
+  localparam integer ENTRY_CYCLES = SSN_ENTRY_UNIT * (NUM_SESSIONS + 1);
+  localparam integer ENTRY_BITS = $clog2(ENTRY_CYCLES + 1);
+  localparam integer ENTRY_LAST_VALUE = ENTRY_CYCLES - 1;
+  localparam [ENTRY_BITS-1:0] ENTRY_LAST = ENTRY_LAST_VALUE[ENTRY_BITS-1:0];
 
   // Name the steps inside a state
   localparam [2:0] ENTER_CLOSE = 3'd0;
@@ -184,10 +201,12 @@ module bdf_seq #(
   reg [2:0] sess_sel_q;
   reg [3:0] run_sessions_q;
   reg tap_started_q;
+  reg stream_q;
+  reg run_start_q;
 
   // Hold the abort and the timeout
   reg abort_pending_q;
-  reg [1:0] abort_source_q;
+  reg [2:0] abort_source_q;
   reg timeout_armed_q;
   reg [PRESCALE_BITS-1:0] timeout_prescale_q;
   reg [RM_TIMEOUT_WIDTH-1:0] timeout_units_q;
@@ -205,8 +224,13 @@ module bdf_seq #(
   reg [7:0] cfg_code_q;
   reg [2:0] cfg_session_q;
 
+  // Hold a passed stream run until its fixed entry edge
+  reg check_passed_q;
+  reg [ENTRY_BITS-1:0] entry_count_q;
+  wire entry_due = !stream_q || (entry_count_q == ENTRY_LAST);
+
   // Check the configuration
-  wire check_run = (state_q == SEQ_CHECK);
+  wire check_run = (state_q == SEQ_CHECK) && !check_passed_q;
   wire [2:0] check_sess_sel;
   wire [2:0] check_session;
   wire check_first_rerun;
@@ -216,11 +240,14 @@ module bdf_seq #(
 
   bdf_seq_check #(
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_DOMAINS(NUM_DOMAINS),
+      .PRPG_WIDTH(PRPG_WIDTH),
       .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_SEEDS(NUM_SEEDS),
       .GOLDEN_DEPTH(GOLDEN_DEPTH),
-      .NUM_MEMS(NUM_MEMS)
+      .NUM_MEMS(NUM_MEMS),
+      .SSN_WIDTH(SSN_WIDTH)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -229,6 +256,14 @@ module bdf_seq #(
       .rf_div_sel(rf_div_sel),
       .rf_se_pre(rf_se_pre),
       .rf_se_post(rf_se_post),
+      .rf_timeout(rf_timeout),
+      .check_stream(stream_q),
+      .rf_ssn_node_en(rf_ssn_node_en),
+      .rf_ssn_rx_en(rf_ssn_rx_en),
+      .rf_ssn_tx_en(rf_ssn_tx_en),
+      .rf_ssn_packet_m1(rf_ssn_packet_m1),
+      .rf_ssn_offset(rf_ssn_offset),
+      .ssn_overrun(ssn_overrun),
       .rf_sess_mode(rf_sess_mode),
       .rf_sess_domains(rf_sess_domains),
       .rf_sess_fill(rf_sess_fill),
@@ -363,7 +398,8 @@ module bdf_seq #(
     end
   end
 
-  wire sess_complete = (seq_mode == MODE_RERUN) ? rerun_complete_q : load_last;
+  // A session cut at a stream wait has not finished its last load
+  wire sess_complete = !shift_cut && ((seq_mode == MODE_RERUN) ? rerun_complete_q : load_last);
 
   // End a memory session on the controller's done strobe
   wire memory = (seq_mode == MODE_MEMORY);
@@ -375,17 +411,57 @@ module bdf_seq #(
   wire timeout_fire = timeout_armed_q && (timeout_prescale_q == PRESCALE_LAST) &&
       (timeout_units_q == {{(RM_TIMEOUT_WIDTH - 1) {1'b0}}, 1'b1});
   wire abort_tap = tap_started_q && tap_reset_sync;
-  wire abort_request = abortable && !abort_pending_q && (rf_abort || abort_tap || timeout_fire);
 
-  reg [1:0] abort_request_source;
+  // Take the rising edge of the overrun flag as a stream error
+  reg overrun_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_q <= 1'b0;
+    end else begin
+      overrun_q <= ssn_overrun;
+    end
+  end
+
+  wire abort_stream = stream_q && ssn_overrun && !overrun_q;
+  wire abort_request = abortable && !abort_pending_q &&
+      (rf_abort || abort_tap || timeout_fire || abort_stream);
+
+  reg [2:0] abort_request_source;
 
   always @* begin
     if (rf_abort) begin
       abort_request_source = RM_ABORT_SRC_KEY;
     end else if (abort_tap) begin
       abort_request_source = RM_ABORT_SRC_TAP_RESET;
-    end else begin
+    end else if (timeout_fire) begin
       abort_request_source = RM_ABORT_SRC_TIMEOUT;
+    end else begin
+      abort_request_source = RM_ABORT_SRC_STREAM;
+    end
+  end
+
+  // Count the cycles from START to the entry edge of a stream run
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_count_q <= {ENTRY_BITS{1'b0}};
+    end else if (state_q == SEQ_IDLE) begin
+      entry_count_q <= {{(ENTRY_BITS - 1) {1'b0}}, 1'b1};
+    end else if ((state_q == SEQ_CHECK) && !entry_due) begin
+      entry_count_q <= entry_count_q + 1'b1;
+    end
+  end
+
+  // Lengthen the lead-in of a streamed top-up session by 32 packets
+  reg [13:0] lead_extra_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_extra_q <= 14'd0;
+    end else if (stream_q && (seq_mode == MODE_TOPUP)) begin
+      lead_extra_q <= {1'b0, rf_ssn_packet_m1, 5'd0} + 14'd32;
+    end else begin
+      lead_extra_q <= 14'd0;
     end
   end
 
@@ -460,6 +536,9 @@ module bdf_seq #(
       sess_sel_q         <= 3'd0;
       run_sessions_q     <= 4'd0;
       tap_started_q      <= 1'b0;
+      stream_q           <= 1'b0;
+      run_start_q        <= 1'b0;
+      check_passed_q     <= 1'b0;
       abort_pending_q    <= 1'b0;
       abort_source_q     <= RM_ABORT_SRC_NONE;
       evt_done_q         <= 1'b0;
@@ -482,6 +561,7 @@ module bdf_seq #(
       evt_aborted_q      <= 1'b0;
       evt_timeout_q      <= 1'b0;
       evt_cfg_error_q    <= 1'b0;
+      run_start_q        <= 1'b0;
 
       // Keep the first abort and its source
       if (abort_request) begin
@@ -495,6 +575,9 @@ module bdf_seq #(
             state_q         <= SEQ_CHECK;
             busy_q          <= 1'b1;
             tap_started_q   <= rf_start_tap;
+            stream_q        <= rf_ssn_source;
+            run_start_q     <= 1'b1;
+            check_passed_q  <= 1'b0;
             run_sessions_q  <= rf_run_sessions;
             session_q       <= 3'd0;
             sess_sel_q      <= 3'd0;
@@ -509,6 +592,7 @@ module bdf_seq #(
           if (abort_pending_q) begin
             // Leave without touching the CUT
             state_q         <= SEQ_IDLE;
+            check_passed_q  <= 1'b0;
             busy_q          <= 1'b0;
             abort_pending_q <= 1'b0;
             evt_done_q      <= 1'b1;
@@ -516,18 +600,22 @@ module bdf_seq #(
             evt_timeout_q   <= (abort_source_q == RM_ABORT_SRC_TIMEOUT);
           end else if (check_done && (check_code != CFG_OK)) begin
             state_q         <= SEQ_IDLE;
+            check_passed_q  <= 1'b0;
             busy_q          <= 1'b0;
             abort_pending_q <= 1'b0;
             abort_source_q  <= RM_ABORT_SRC_NONE;
             evt_cfg_error_q <= 1'b1;
             cfg_code_q      <= check_code;
             cfg_session_q   <= check_session;
+          end else if ((check_done || check_passed_q) && entry_due) begin
+            state_q        <= SEQ_ENTER;
+            step_q         <= ENTER_CLOSE;
+            check_passed_q <= 1'b0;
+            gates_open_q   <= 1'b0;
+            res_clear_q    <= 1'b1;
+            sess_sel_q     <= check_first_rerun ? check_first_target : 3'd0;
           end else if (check_done) begin
-            state_q      <= SEQ_ENTER;
-            step_q       <= ENTER_CLOSE;
-            gates_open_q <= 1'b0;
-            res_clear_q  <= 1'b1;
-            sess_sel_q   <= check_first_rerun ? check_first_target : 3'd0;
+            check_passed_q <= 1'b1;
           end
         end
 
@@ -645,6 +733,9 @@ module bdf_seq #(
   assign seq_tp_clear = release_now || (tp_load_q && tp_memory);
   // A re-run session ends after the raw unload of its last load, not at its load decision
   assign seq_stop = abort_pending_q || (load_last && (seq_mode != MODE_RERUN));
+  assign seq_abort = abort_pending_q;
+  assign seq_lead_extra = lead_extra_q;
+  assign seq_run_start = run_start_q;
   assign seq_load_last = load_last;
   assign seq_sess_sel = check_run ? check_sess_sel : sess_sel_q;
 

@@ -2,21 +2,33 @@
 
 module bdf_seq_check #(
     parameter integer MAX_CHAIN_LEN = 256,
+    parameter integer NUM_CHANNELS  = 2,
     parameter integer NUM_DOMAINS   = 2,
+    parameter integer PRPG_WIDTH    = 32,
     parameter integer NUM_SESSIONS  = 4,
     parameter integer NUM_SEEDS     = 8,
     parameter integer GOLDEN_DEPTH  = 32,
-    parameter integer NUM_MEMS      = 4
+    parameter integer NUM_MEMS      = 4,
+    parameter integer SSN_WIDTH     = 8
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire check_run,
 
-    input wire [3:0] rf_run_sessions,
-    input wire [1:0] rf_div_sel,
-    input wire [3:0] rf_se_pre,
-    input wire [3:0] rf_se_post,
+    input wire [ 3:0] rf_run_sessions,
+    input wire [ 1:0] rf_div_sel,
+    input wire [ 3:0] rf_se_pre,
+    input wire [ 3:0] rf_se_post,
+    input wire [23:0] rf_timeout,
+
+    input wire        check_stream,
+    input wire        rf_ssn_node_en,
+    input wire        rf_ssn_rx_en,
+    input wire        rf_ssn_tx_en,
+    input wire [ 7:0] rf_ssn_packet_m1,
+    input wire [12:0] rf_ssn_offset,
+    input wire        ssn_overrun,
 
     input wire [  1:0] rf_sess_mode,
     input wire [  7:0] rf_sess_domains,
@@ -69,6 +81,18 @@ module bdf_seq_check #(
   localparam [SEED_AVAIL_BITS-1:0] SEED_TOTAL = NUM_SEEDS[SEED_AVAIL_BITS-1:0];
   localparam [GOLDEN_AVAIL_BITS-1:0] GOLDEN_TOTAL = GOLDEN_DEPTH[GOLDEN_AVAIL_BITS-1:0];
 
+  // Stream field and bandwidth limits
+  localparam integer FIELD_BITS = 16;
+  localparam integer PART_BITS_VALUE = NUM_CHANNELS + 1;
+  localparam [FIELD_BITS-1:0] PART_BITS = PART_BITS_VALUE[FIELD_BITS-1:0];
+  localparam [FIELD_BITS-1:0] LANES = SSN_WIDTH[FIELD_BITS-1:0];
+  localparam integer PERIOD_BITS = $clog2(MAX_CHAIN_LEN + 128) + 4;
+  localparam [PERIOD_BITS-1:0] CHAIN_LENGTH = MAX_CHAIN_LEN[PERIOD_BITS-1:0];
+  localparam integer INIT_RING_VALUE = (PRPG_WIDTH + NUM_CHANNELS - 1) / NUM_CHANNELS;
+  localparam [6:0] INIT_RING = (INIT_RING_VALUE > 127) ? 7'd127 : INIT_RING_VALUE[6:0];
+  localparam [6:0] STREAM_INIT_LIMIT = SSN_MAX_INIT[6:0];
+  localparam [1:0] STREAM_LAST = 2'd3;
+
   // Name the steps of one session
   localparam [2:0] STEP_SELECT = 3'd0;
   localparam [2:0] STEP_FIELDS = 3'd1;
@@ -77,6 +101,7 @@ module bdf_seq_check #(
   localparam [2:0] STEP_DECIDE = 3'd4;
   localparam [2:0] STEP_TARGET = 3'd5;
   localparam [2:0] STEP_MULTIPLY = 3'd6;
+  localparam [2:0] STEP_STREAM = 3'd7;
   localparam [3:0] MULTIPLY_LAST = 4'd15;
 
   reg  [2:0] check_step_q;
@@ -119,8 +144,14 @@ module bdf_seq_check #(
       check_step_q <= STEP_FIELDS;
     end else if ((check_step_q == STEP_COMPARE) && target_pass_q) begin
       check_step_q <= STEP_MULTIPLY;
+    end else if ((check_step_q == STEP_COMPARE) && check_stream && topup_s1) begin
+      check_step_q <= STEP_STREAM;
     end else if (check_step_q == STEP_MULTIPLY) begin
       if (multiply_count_q == MULTIPLY_LAST) begin
+        check_step_q <= STEP_DECIDE;
+      end
+    end else if (check_step_q == STEP_STREAM) begin
+      if (stream_count_q == STREAM_LAST) begin
         check_step_q <= STEP_DECIDE;
       end
     end else begin
@@ -153,6 +184,23 @@ module bdf_seq_check #(
     end
   end
 
+  // Find the bits of the packet and of the node's field
+  reg  [FIELD_BITS-1:0] packet_bits_q;
+  wire [FIELD_BITS-1:0] packet_cycles = {8'd0, rf_ssn_packet_m1} + 16'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_bits_q <= {FIELD_BITS{1'b0}};
+    end else begin
+      packet_bits_q <= packet_cycles * LANES;
+    end
+  end
+
+  wire [FIELD_BITS-1:0] field_end = {3'd0, rf_ssn_offset} +
+      (rf_ssn_rx_en ? PART_BITS : {FIELD_BITS{1'b0}}) +
+      (rf_ssn_tx_en ? PART_BITS : {FIELD_BITS{1'b0}});
+  wire field_over = rf_ssn_node_en && (field_end > packet_bits_q);
+
   // Decode the global fields
   reg [7:0] global_code;
 
@@ -165,6 +213,12 @@ module bdf_seq_check #(
       global_code = CFG_ERR_SE_PRE;
     end else if (rf_se_post == 4'd0) begin
       global_code = CFG_ERR_SE_POST;
+    end else if (check_stream && (rf_timeout == 24'd0)) begin
+      global_code = CFG_ERR_STREAM_TIMEOUT;
+    end else if (check_stream && ssn_overrun) begin
+      global_code = CFG_ERR_STREAM_OVERRUN;
+    end else if (check_stream && field_over) begin
+      global_code = CFG_ERR_STREAM_FIELD;
     end else begin
       global_code = CFG_OK;
     end
@@ -174,6 +228,7 @@ module bdf_seq_check #(
   reg [MAX_DOMAINS-1:0] pulse_over;
   reg [RM_XSLICE_ENTRIES-1:0] xslice_over;
   reg [5:0] pulse_end;
+  reg [5:0] slot_count;
   reg [15:0] xslice_entry;
   integer domain;
   integer entry;
@@ -181,12 +236,40 @@ module bdf_seq_check #(
   always @* begin
     pulse_over = {MAX_DOMAINS{1'b0}};
     pulse_end  = 6'd0;
+    slot_count = 6'd0;
     for (domain = 0; domain < MAX_DOMAINS; domain = domain + 1) begin
       pulse_end = {2'b00, rf_sess_pulse_start[RM_PULSE_START_FIELD*domain+:RM_PULSE_START_FIELD]} +
           {4'd0, rf_sess_pulse_count[RM_PULSE_COUNT_FIELD*domain+:RM_PULSE_COUNT_FIELD]} + 6'd1;
       pulse_over[domain] = rf_sess_domains[domain] && (pulse_end > PULSE_SLOTS);
+      if (rf_sess_domains[domain] && (pulse_end > slot_count)) begin
+        slot_count = pulse_end;
+      end
     end
   end
+
+  // Find the default INIT and the half period
+  reg [6:0] init_limit;
+  reg [3:0] half_period;
+
+  always @* begin
+    case (rf_div_sel)
+      DIV_SEL_2: begin
+        init_limit  = 7'd8;
+        half_period = 4'd1;
+      end
+      DIV_SEL_4: begin
+        init_limit  = 7'd16;
+        half_period = 4'd2;
+      end
+      default: begin
+        init_limit  = 7'd32;
+        half_period = 4'd4;
+      end
+    endcase
+  end
+
+  wire [6:0] init_default = (INIT_RING < init_limit) ? INIT_RING : init_limit;
+  wire [7:0] packet_limit = {3'd0, half_period, 1'b0};
 
   always @* begin
     xslice_over  = {RM_XSLICE_ENTRIES{1'b0}};
@@ -221,6 +304,13 @@ module bdf_seq_check #(
   reg goldens_over_s1;
   reg [SEED_AVAIL_BITS-1:0] seeds_avail_s1;
   reg [GOLDEN_AVAIL_BITS-1:0] goldens_avail_s1;
+  reg topup_s1;
+  reg rerun_s1;
+  reg rx_off_s1;
+  reg tx_off_s1;
+  reg pace_bad_s1;
+  reg [5:0] slot_count_s1;
+  reg [6:0] init_eff_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,6 +335,13 @@ module bdf_seq_check #(
       goldens_over_s1    <= 1'b0;
       seeds_avail_s1     <= {SEED_AVAIL_BITS{1'b0}};
       goldens_avail_s1   <= {GOLDEN_AVAIL_BITS{1'b0}};
+      topup_s1           <= 1'b0;
+      rerun_s1           <= 1'b0;
+      rx_off_s1          <= 1'b0;
+      tx_off_s1          <= 1'b0;
+      pace_bad_s1        <= 1'b0;
+      slot_count_s1      <= 6'd0;
+      init_eff_s1        <= 7'd0;
     end else if (check_run && (check_step_q == STEP_FIELDS)) begin
       global_code_s1 <= global_code;
       memory_s1 <= !target_pass_q && (rf_sess_mode == MODE_MEMORY);
@@ -267,6 +364,13 @@ module bdf_seq_check #(
       goldens_over_s1 <= ({1'b0, rf_sess_golden_base} >= GOLDEN_TOTAL);
       seeds_avail_s1 <= SEED_TOTAL - {1'b0, rf_sess_seed_base};
       goldens_avail_s1 <= GOLDEN_TOTAL - {1'b0, rf_sess_golden_base};
+      topup_s1 <= !target_pass_q && (rf_sess_mode == MODE_TOPUP);
+      rerun_s1 <= target_pass_q;
+      rx_off_s1 <= !rf_ssn_node_en || !rf_ssn_rx_en;
+      tx_off_s1 <= !rf_ssn_node_en || !rf_ssn_tx_en;
+      pace_bad_s1 <= (rf_ssn_packet_m1 >= packet_limit);
+      slot_count_s1 <= slot_count;
+      init_eff_s1 <= (rf_sess_init == 7'd0) ? init_default : rf_sess_init;
     end
   end
 
@@ -281,6 +385,32 @@ module bdf_seq_check #(
     end else if (check_run && (check_step_q == STEP_PRODUCTS)) begin
       seeds_limit_s2   <= reseed_s1 * seeds_avail_s1;
       goldens_limit_s2 <= checkpoint_s1 * goldens_avail_s1;
+    end
+  end
+
+  // Find the window and the pattern period of a top-up session
+  reg [3:0] window_post;
+  reg [6:0] window_capture;
+  reg [6:0] window_s2;
+  reg [PERIOD_BITS-1:0] period_s3;
+
+  always @* begin
+    window_post = (rf_se_post > half_period) ? rf_se_post : half_period;
+    window_capture = {3'd0, rf_se_pre} + {1'b0, slot_count_s1} + {3'd0, window_post};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_s2 <= 7'd0;
+      period_s3 <= {PERIOD_BITS{1'b0}};
+    end else begin
+      if (check_run && (check_step_q == STEP_PRODUCTS)) begin
+        window_s2 <= (init_eff_s1 > window_capture) ? init_eff_s1 : window_capture;
+      end
+      if (check_run && (check_step_q == STEP_COMPARE)) begin
+        period_s3 <= ({CHAIN_LENGTH[PERIOD_BITS-2:0], 1'b0} << rf_div_sel) +
+            {{(PERIOD_BITS - 7) {1'b0}}, window_s2};
+      end
     end
   end
 
@@ -321,6 +451,34 @@ module bdf_seq_check #(
       interval_multiplier_q <= {interval_multiplier_q[14:0], 1'b0};
     end
   end
+
+  // Multiply the words of a pattern by PACKET_CYCLES, which the pace rule keeps at 8 or less
+  reg [1:0] stream_count_q;
+  reg [PERIOD_BITS-1:0] words_product_q;
+  reg [3:0] packet_multiplier_q;
+  wire [PERIOD_BITS-1:0] pattern_words = CHAIN_LENGTH + {{(PERIOD_BITS - 7) {1'b0}}, init_eff_s1} +
+      {{(PERIOD_BITS - 2) {1'b0}}, 2'd2};
+  wire [PERIOD_BITS-1:0] words_addend = packet_multiplier_q[3] ?
+      pattern_words : {PERIOD_BITS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_count_q      <= 2'd0;
+      words_product_q     <= {PERIOD_BITS{1'b0}};
+      packet_multiplier_q <= 4'd0;
+    end else if (check_step_q != STEP_STREAM) begin
+      stream_count_q      <= 2'd0;
+      words_product_q     <= {PERIOD_BITS{1'b0}};
+      packet_multiplier_q <= rf_ssn_packet_m1[3:0] + 4'd1;
+    end else begin
+      stream_count_q      <= stream_count_q + 2'd1;
+      words_product_q     <= {words_product_q[PERIOD_BITS-2:0], 1'b0} + words_addend;
+      packet_multiplier_q <= {packet_multiplier_q[2:0], 1'b0};
+    end
+  end
+
+  wire bandwidth_bad = pace_bad_s1 || (init_eff_s1 > STREAM_INIT_LIMIT) ||
+      (words_product_q > period_s3);
 
   // The product is complete in the decide step of a target pass
   wire interval_bad = target_pass_q && ((checkpoint_s1 == 24'd0) ?
@@ -363,6 +521,12 @@ module bdf_seq_check #(
       check_code = CFG_ERR_XSLICE;
     end else if (interval_bad) begin
       check_code = CFG_ERR_INTERVAL;
+    end else if (check_stream && topup_s1 && rx_off_s1) begin
+      check_code = CFG_ERR_STREAM_RX_OFF;
+    end else if (check_stream && rerun_s1 && tx_off_s1) begin
+      check_code = CFG_ERR_STREAM_TX_OFF;
+    end else if (check_stream && topup_s1 && bandwidth_bad) begin
+      check_code = CFG_ERR_STREAM_BANDWIDTH;
     end else begin
       check_code = CFG_OK;
     end

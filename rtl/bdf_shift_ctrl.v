@@ -21,8 +21,15 @@ module bdf_shift_ctrl #(
     input  wire [                                                  1:0] seq_mode,
     input  wire [                                                  6:0] seq_init,
     input  wire                                                         mb_active,
+    input  wire                                                         seq_abort,
+    input  wire [                                                 13:0] seq_lead_extra,
+    input  wire                                                         ssn_stream,
+    input  wire                                                         ssn_rx_ok,
+    input  wire                                                         ssn_tx_ok,
     output wire [                                      NUM_DOMAINS-1:0] cut_se,
     output reg                                                          chan_strobe,
+    output reg                                                          shift_rx_take,
+    output reg                                                          shift_tx_push,
     output reg                                                          shift_pulse_early,
     output reg                                                          shift_capture_valid,
     output reg  [                                                  3:0] shift_capture_slot,
@@ -34,6 +41,7 @@ module bdf_shift_ctrl #(
     output reg                                                          shift_tail_w0,
     output reg                                                          shift_load_start,
     output reg                                                          shift_done,
+    output reg                                                          shift_cut,
     output reg                                                          shift_topup_clear,
     output reg                                                          shift_topup_inject,
     output reg                                                          shift_raw_slice,
@@ -55,9 +63,6 @@ module bdf_shift_ctrl #(
   localparam integer RAW_BITS = $clog2(RAW_PERIODS + 1);
   localparam [RAW_BITS-1:0] RAW_LAST = RAW_PERIODS[RAW_BITS-1:0];
 
-  // SE_POST only matters through the window length, which the sequencer computes
-  wire unused_se_post = ^seq_se_post;
-
   // Shift period
   reg [3:0] shift_div;
 
@@ -76,6 +81,7 @@ module bdf_shift_ctrl #(
   wire [GAP_BITS-1:0] shift_init_wide = {1'b0, seq_init};
   wire [GAP_BITS-1:0] shift_se_pre_wide = {{(GAP_BITS - 4) {1'b0}}, seq_se_pre};
   wire [GAP_BITS-1:0] shift_nslot_wide = {{(GAP_BITS - 5) {1'b0}}, seq_nslot};
+  wire [GAP_BITS-1:0] shift_se_post_wide = {{(GAP_BITS - 4) {1'b0}}, seq_se_post};
   wire [GAP_BITS-1:0] shift_w0_at = shift_div_wide + shift_half_wide;
   wire [GAP_BITS-1:0] shift_cap_first = shift_w0_at + shift_se_pre_wide - 8'd2;
   wire [GAP_BITS-1:0] shift_slice0_at = shift_div_wide + shift_window_wide - 8'd1;
@@ -91,8 +97,8 @@ module bdf_shift_ctrl #(
   reg  [GAP_BITS-1:0] shift_se_rise_q;
   reg  [GAP_BITS-1:0] shift_cap_first_q;
   reg  [GAP_BITS-1:0] shift_cap_end_q;
+  reg  [GAP_BITS-1:0] shift_post_end_q;
   reg  [GAP_BITS-1:0] shift_init_first_q;
-  reg  [GAP_BITS-1:0] shift_init_last_q;
   reg  [GAP_BITS-1:0] shift_slice0_q;
   reg  [GAP_BITS-1:0] shift_early0_q;
   reg  [GAP_BITS-1:0] shift_gap_last_q;
@@ -112,8 +118,8 @@ module bdf_shift_ctrl #(
       shift_se_rise_q       <= {GAP_BITS{1'b0}};
       shift_cap_first_q     <= {GAP_BITS{1'b0}};
       shift_cap_end_q       <= {GAP_BITS{1'b0}};
+      shift_post_end_q      <= {GAP_BITS{1'b0}};
       shift_init_first_q    <= {GAP_BITS{1'b0}};
-      shift_init_last_q     <= {GAP_BITS{1'b0}};
       shift_slice0_q        <= {GAP_BITS{1'b0}};
       shift_early0_q        <= {GAP_BITS{1'b0}};
       shift_gap_last_q      <= {GAP_BITS{1'b0}};
@@ -121,24 +127,24 @@ module bdf_shift_ctrl #(
       shift_topup_q         <= 1'b0;
       shift_rerun_q         <= 1'b0;
     end else begin
-      shift_div_last_q      <= shift_div[2:0] - 3'd1;
-      shift_early_phase_q   <= shift_div[2:0] - 3'd2;
-      shift_slice_phase_q   <= shift_half[2:0] - 3'd1;
+      shift_div_last_q <= shift_div[2:0] - 3'd1;
+      shift_early_phase_q <= shift_div[2:0] - 3'd2;
+      shift_slice_phase_q <= shift_half[2:0] - 3'd1;
       shift_early_last_en_q <= (shift_half > 4'd1);
-      shift_early_last_q    <= shift_half_wide - 8'd2;
-      shift_w0_strobe_q     <= shift_w0_at - 8'd1;
-      shift_se_fall_q       <= shift_w0_at;
-      shift_se_rise_q       <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
-      shift_cap_first_q     <= shift_cap_first;
-      shift_cap_end_q       <= shift_cap_first + shift_nslot_wide;
-      shift_init_first_q    <= shift_slice0_at - 8'd1 - shift_init_wide;
-      shift_init_last_q     <= shift_slice0_at - 8'd2;
-      shift_slice0_q        <= shift_slice0_at;
-      shift_early0_q        <= shift_w0_at + shift_window_wide - 8'd2;
-      shift_gap_last_q      <= shift_w0_at + shift_window_wide - 8'd1;
-      shift_tail_end_q      <= shift_w0_at + TAIL_LENGTH;
-      shift_topup_q         <= (seq_mode == MODE_TOPUP);
-      shift_rerun_q         <= (seq_mode == MODE_RERUN);
+      shift_early_last_q <= shift_half_wide - 8'd2;
+      shift_w0_strobe_q <= shift_w0_at - 8'd1;
+      shift_se_fall_q <= shift_w0_at;
+      shift_se_rise_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
+      shift_cap_first_q <= shift_cap_first;
+      shift_cap_end_q <= shift_cap_first + shift_nslot_wide;
+      shift_post_end_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide + shift_se_post_wide;
+      shift_init_first_q <= shift_slice0_at - 8'd1 - shift_init_wide;
+      shift_slice0_q <= shift_slice0_at;
+      shift_early0_q <= shift_w0_at + shift_window_wide - 8'd2;
+      shift_gap_last_q <= shift_w0_at + shift_window_wide - 8'd1;
+      shift_tail_end_q <= shift_w0_at + TAIL_LENGTH;
+      shift_topup_q <= (seq_mode == MODE_TOPUP);
+      shift_rerun_q <= (seq_mode == MODE_RERUN);
     end
   end
 
@@ -153,17 +159,29 @@ module bdf_shift_ctrl #(
   reg [2:0] shift_phase_q;
   reg [GAP_BITS-1:0] shift_gap_q;
   reg [RAW_BITS-1:0] shift_raw_count_q;
+  reg [13:0] shift_lead_extra_q;
+  reg [6:0] shift_init_count_q;
+  reg shift_init_settled_q;
 
   reg [2:0] shift_state_next;
   reg [2:0] shift_phase_next;
   reg [GAP_BITS-1:0] shift_gap_next;
 
   wire shift_in_load = (shift_state_q == SHIFT_LOAD);
-  wire shift_in_lead = (shift_state_q == SHIFT_LEAD);
   wire shift_in_window = (shift_state_q == SHIFT_WINDOW);
   wire shift_in_tail = (shift_state_q == SHIFT_TAIL);
   wire shift_in_unload = (shift_state_q == SHIFT_UNLOAD);
   wire shift_after_load = shift_in_window || shift_in_tail;
+
+  // The lead-in of a streamed top-up session first waits for the receive FIFO to fill
+  wire shift_lead_hold = (shift_state_q == SHIFT_LEAD) && (shift_lead_extra_q != 14'd0);
+  wire shift_in_lead = (shift_state_q == SHIFT_LEAD) && !shift_lead_hold;
+
+  // Ask the stream for a word or a free entry only in stream mode
+  wire shift_stream_topup = ssn_stream && shift_topup_q;
+  wire shift_stream_rerun = ssn_stream && shift_rerun_q;
+  wire shift_rx_short = shift_stream_topup && !ssn_rx_ok;
+  wire shift_tx_short = shift_stream_rerun && !ssn_tx_ok;
 
   // A re-run window is followed by its raw unload, and the next load only after that
   wire shift_rerun_window = shift_rerun_q && shift_in_window;
@@ -172,18 +190,40 @@ module bdf_shift_ctrl #(
   wire shift_unload_phase = shift_in_unload && shift_at_phase;
   wire shift_raw_done = shift_unload_phase && (shift_raw_count_q == RAW_LAST);
   wire shift_period_end = shift_phase_q == shift_div_last_q;
-  wire shift_load_end = shift_slice_phase && (shift_slice_index == SLICE_BEFORE_LAST);
+
+  // Hold a load or a raw unload before its slice edge while the stream is short
+  wire shift_load_wait = shift_slice_phase && shift_rx_short;
+  wire shift_raw_wait = shift_unload_phase && !shift_raw_done && shift_tx_short;
+  wire shift_period_wait = shift_load_wait || shift_raw_wait;
+  wire shift_slice_go = shift_slice_phase && !shift_load_wait;
+  wire shift_unload_go = shift_unload_phase && !shift_raw_wait;
+  wire shift_load_end = shift_slice_go && (shift_slice_index == SLICE_BEFORE_LAST);
+
+  // Step INIT in order, each step no earlier than its pin-mode edge
+  wire shift_stop_load = shift_in_window && (shift_gap_q == 8'd0) && seq_stop;
+  wire shift_capture_gap = shift_in_window && !shift_stop_load;
+  wire shift_load_gap = shift_in_lead || shift_capture_gap;
+  wire shift_tail_gap = shift_in_tail || shift_stop_load;
+  wire shift_init_due = shift_topup_q && shift_load_gap && (shift_gap_q >= shift_init_first_q) &&
+      (shift_init_count_q < seq_init);
+  wire shift_init_wait = shift_init_due && shift_rx_short;
+
+  // Slice 0 comes at its pin-mode edge at the earliest, and two edges after the last INIT step
+  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q == shift_slice0_q);
+  wire shift_slice0_short = shift_rerun_window ? shift_tx_short :
+      (shift_rx_short || (shift_topup_q && !shift_init_settled_q));
+  wire shift_slice0_wait = shift_at_slice0 && shift_slice0_short;
 
   // Sample seq_stop at the two points of a pattern
-  wire shift_stop_load = shift_in_window && (shift_gap_q == 8'd0) && seq_stop;
-  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q == shift_slice0_q);
   wire shift_rerun_end = shift_raw_done && seq_load_last;
   wire shift_stop_gap = ((shift_at_slice0 && !shift_rerun_window) ||
       (shift_raw_done && !seq_load_last)) && seq_stop;
 
-  wire shift_capture_gap = shift_in_window && !shift_stop_load;
-  wire shift_load_gap = shift_in_lead || shift_capture_gap;
-  wire shift_tail_gap = shift_in_tail || shift_stop_load;
+  // Stop at once in a stream wait that no capture pulse follows
+  wire shift_init_late = shift_in_lead || (shift_gap_q >= shift_post_end_q);
+  wire shift_stop_wait = seq_abort && (shift_period_wait ||
+      (shift_slice0_wait && shift_rerun_window) || (shift_init_wait && shift_init_late));
+  wire shift_stop_now = shift_stop_gap || shift_stop_wait;
 
   always @* begin
     shift_state_next = shift_state_q;
@@ -199,10 +239,14 @@ module bdf_shift_ctrl #(
       end
 
       SHIFT_LEAD, SHIFT_WINDOW: begin
-        if (shift_stop_gap) begin
+        if (shift_lead_hold) begin
+          shift_gap_next = shift_gap_q;
+        end else if (shift_stop_now) begin
           shift_state_next = SHIFT_IDLE;
         end else if (shift_stop_load) begin
           shift_state_next = SHIFT_TAIL;
+        end else if (shift_slice0_wait) begin
+          shift_gap_next = shift_gap_q;
         end else if (shift_gap_q == shift_gap_last_q) begin
           shift_state_next = shift_rerun_window ? SHIFT_UNLOAD : SHIFT_LOAD;
           shift_phase_next = 3'd0;
@@ -211,9 +255,11 @@ module bdf_shift_ctrl #(
 
       // Start the tail where a load's tail would stand after its last slice edge
       SHIFT_UNLOAD: begin
-        shift_gap_next   = {GAP_BITS{1'b0}};
-        shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
-        if (shift_stop_gap) begin
+        shift_gap_next = {GAP_BITS{1'b0}};
+        if (!shift_raw_wait) begin
+          shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
+        end
+        if (shift_stop_now) begin
           shift_state_next = SHIFT_IDLE;
         end else if (shift_rerun_end) begin
           shift_state_next = SHIFT_TAIL;
@@ -224,9 +270,13 @@ module bdf_shift_ctrl #(
       end
 
       SHIFT_LOAD: begin
-        shift_gap_next   = {GAP_BITS{1'b0}};
-        shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
-        if (shift_load_end) begin
+        shift_gap_next = {GAP_BITS{1'b0}};
+        if (!shift_load_wait) begin
+          shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
+        end
+        if (shift_stop_now) begin
+          shift_state_next = SHIFT_IDLE;
+        end else if (shift_load_end) begin
           shift_state_next = SHIFT_WINDOW;
         end
       end
@@ -255,9 +305,43 @@ module bdf_shift_ctrl #(
     end
   end
 
+  // Count down the lead-in extension
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_lead_extra_q <= 14'd0;
+    end else if ((shift_state_q == SHIFT_IDLE) && seq_sess_start) begin
+      shift_lead_extra_q <= seq_lead_extra;
+    end else if (shift_lead_hold) begin
+      shift_lead_extra_q <= shift_lead_extra_q - 14'd1;
+    end
+  end
+
+  // Decode the events of the next cycle
+  wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_wait;
+  wire shift_slice0_next = (shift_slice0_ready && !shift_rerun_window && !seq_stop) ||
+      (shift_raw_done && !seq_load_last && !seq_stop);
+  wire shift_slice_next = shift_slice_go || shift_slice0_next;
+  wire shift_init_next = shift_init_due && !shift_rx_short && !shift_stop_now;
+  wire shift_init_first = shift_init_count_q == 7'd0;
+
+  // Count the INIT steps of a window, and note the cycle after the last one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_init_count_q   <= 7'd0;
+      shift_init_settled_q <= 1'b0;
+    end else begin
+      shift_init_settled_q <= (shift_init_count_q == seq_init);
+      if (!shift_in_lead && !shift_in_window) begin
+        shift_init_count_q <= 7'd0;
+      end else if (shift_init_next) begin
+        shift_init_count_q <= shift_init_count_q + 7'd1;
+      end
+    end
+  end
+
   // Count the raw slices of an unload
-  wire shift_raw_first_next = shift_at_slice0 && shift_rerun_window;
-  wire shift_raw_next = shift_raw_first_next || (shift_unload_phase && !shift_raw_done);
+  wire shift_raw_first_next = shift_slice0_ready && shift_rerun_window;
+  wire shift_raw_next = shift_raw_first_next || (shift_unload_go && !shift_raw_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,18 +353,15 @@ module bdf_shift_ctrl #(
     end
   end
 
-  // Decode the events of the next cycle
-  wire shift_slice0_next = (shift_at_slice0 && !shift_rerun_window && !seq_stop) ||
-      (shift_raw_done && !seq_load_last && !seq_stop);
-  wire shift_slice_next = shift_slice_phase || shift_slice0_next;
-
   // At DIV = 2 the pulse of the period after the unload falls on its decision cycle
   wire shift_unload_stops = shift_raw_done && (seq_stop || seq_load_last);
-  wire shift_shifting = shift_in_load || (shift_in_unload && !shift_unload_stops);
+  wire shift_shifting = (shift_in_load || (shift_in_unload && !shift_unload_stops)) &&
+      !shift_period_wait && !shift_stop_now;
 
   wire shift_early_next = (shift_shifting && (shift_phase_q == shift_early_phase_q)) ||
       (shift_after_load && shift_early_last_en_q && (shift_gap_q == shift_early_last_q)) ||
-      (shift_load_gap && (shift_gap_q == shift_early0_q) && !shift_stop_gap);
+      (shift_load_gap && (shift_gap_q == shift_early0_q) && !shift_stop_now &&
+       !shift_slice0_wait);
 
   wire shift_capture_next = shift_capture_gap && (shift_gap_q >= shift_cap_first_q) &&
       (shift_gap_q < shift_cap_end_q);
@@ -288,16 +369,12 @@ module bdf_shift_ctrl #(
   wire shift_se_low_next = shift_capture_gap && (shift_gap_q >= shift_se_fall_q) &&
       (shift_gap_q < shift_se_rise_q);
 
-  wire shift_init_next = shift_topup_q && shift_load_gap && (shift_gap_q >= shift_init_first_q) &&
-      (shift_gap_q <= shift_init_last_q);
-  wire shift_init_first = shift_gap_q == shift_init_first_q;
-
   wire [3:0] shift_slot_next = (shift_capture_next && shift_capture_valid) ?
       shift_capture_slot + 4'd1 : 4'd0;
 
   wire shift_at_w0 = shift_gap_q == shift_w0_strobe_q;
 
-  wire shift_done_next = shift_stop_gap || (shift_in_tail && (shift_gap_q == shift_tail_end_q));
+  wire shift_done_next = shift_stop_now || (shift_in_tail && (shift_gap_q == shift_tail_end_q));
 
   // Register the strobes
   always @(posedge clk or negedge rst_n) begin
@@ -313,12 +390,15 @@ module bdf_shift_ctrl #(
       shift_tail_w0       <= 1'b0;
       shift_load_start    <= 1'b0;
       shift_done          <= 1'b0;
+      shift_cut           <= 1'b0;
       shift_topup_clear   <= 1'b0;
       shift_topup_inject  <= 1'b0;
       shift_raw_slice     <= 1'b0;
       shift_raw_first     <= 1'b0;
       shift_raw_end       <= 1'b0;
       chan_strobe         <= 1'b0;
+      shift_rx_take       <= 1'b0;
+      shift_tx_push       <= 1'b0;
     end else begin
       shift_pulse_early <= shift_early_next;
       shift_capture_valid <= shift_capture_next;
@@ -330,6 +410,7 @@ module bdf_shift_ctrl #(
       shift_tail_w0 <= shift_tail_gap && shift_at_w0;
       shift_load_start <= shift_slice0_next;
       shift_done <= shift_done_next;
+      shift_cut <= shift_stop_wait;
       shift_topup_clear <= shift_init_next && shift_init_first;
       shift_topup_inject <= shift_init_next && !shift_init_first;
       shift_raw_slice <= shift_raw_next;
@@ -339,9 +420,13 @@ module bdf_shift_ctrl #(
       // A raw bit is valid in the cycle after its slice edge, and chan_in is taken at its end
       chan_strobe <= (shift_topup_q && (shift_init_next || shift_slice_next)) || shift_raw_slice;
 
+      // Take a receive word and push a raw word at the same edges as chan_in is sampled
+      shift_rx_take <= shift_stream_topup && (shift_init_next || shift_slice_next);
+      shift_tx_push <= shift_stream_rerun && shift_raw_slice;
+
       if (shift_slice0_next) begin
         shift_slice_index <= {SLICE_BITS{1'b0}};
-      end else if (shift_slice_phase) begin
+      end else if (shift_slice_go) begin
         shift_slice_index <= shift_slice_index + 1'b1;
       end
     end

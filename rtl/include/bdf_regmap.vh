@@ -122,13 +122,14 @@ localparam integer RM_ERROR_CODE_WIDTH = 8;
 localparam integer RM_ERROR_SESSION_LSB = 8;
 localparam integer RM_ERROR_SESSION_WIDTH = 3;
 localparam integer RM_ABORT_SOURCE_LSB = 12;
-localparam integer RM_ABORT_SOURCE_WIDTH = 2;
+localparam integer RM_ABORT_SOURCE_WIDTH = 3;
 
 // Abort sources
-localparam [1:0] RM_ABORT_SRC_NONE = 2'd0;
-localparam [1:0] RM_ABORT_SRC_KEY = 2'd1;
-localparam [1:0] RM_ABORT_SRC_TAP_RESET = 2'd2;
-localparam [1:0] RM_ABORT_SRC_TIMEOUT = 2'd3;
+localparam [2:0] RM_ABORT_SRC_NONE = 3'd0;
+localparam [2:0] RM_ABORT_SRC_KEY = 3'd1;
+localparam [2:0] RM_ABORT_SRC_TAP_RESET = 3'd2;
+localparam [2:0] RM_ABORT_SRC_TIMEOUT = 3'd3;
+localparam [2:0] RM_ABORT_SRC_STREAM = 3'd4;
 
 // RUN_CFG fields
 localparam integer RM_RUN_SESSIONS_LSB = 0;

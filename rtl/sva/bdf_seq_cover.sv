@@ -10,7 +10,7 @@ module bdf_seq_cover (
     input wire        hs_expired_q,
     input wire        rf_abort,
     input wire        abort_request,
-    input wire [ 1:0] abort_request_source,
+    input wire [ 2:0] abort_request_source,
     input wire        seq_evt_cfg_error,
     input wire [ 7:0] seq_cfg_code,
     input wire        seq_evt_hs_timeout,

@@ -605,7 +605,9 @@ class SeqBench:
         self.write("rst_n", 1)
         for name in ["rf_start", "rf_start_tap", "rf_abort", "rf_abort_tap",
                      "tap_reset_level", "rst_ack", "shift_load_start", "shift_raw_end",
-                     "shift_done", "mb_done", "mb_res_fail", "mb_res_repaired"]:
+                     "shift_done", "shift_cut", "mb_done", "mb_res_fail", "mb_res_repaired",
+                     "rf_ssn_source", "rf_ssn_node_en", "rf_ssn_rx_en", "rf_ssn_tx_en",
+                     "rf_ssn_packet_m1", "rf_ssn_offset", "ssn_overrun"]:
             self.write(name, 0)
         self.drive_globals()
         self.drive_session_fields(0)
