@@ -190,7 +190,7 @@
 #define BDF_ERROR_SESSION_SHIFT 8u
 #define BDF_ERROR_SESSION_MASK  (0x7u << BDF_ERROR_SESSION_SHIFT)
 #define BDF_ABORT_SOURCE_SHIFT  12u
-#define BDF_ABORT_SOURCE_MASK   (0x3u << BDF_ABORT_SOURCE_SHIFT)
+#define BDF_ABORT_SOURCE_MASK   (0x7u << BDF_ABORT_SOURCE_SHIFT)
 
 /* Configuration error codes in ERROR_INFO */
 #define BDF_CFG_OK                0u
@@ -224,6 +224,7 @@
 #define BDF_ABORT_SRC_KEY       1u
 #define BDF_ABORT_SRC_TAP_RESET 2u
 #define BDF_ABORT_SRC_TIMEOUT   3u
+#define BDF_ABORT_SRC_STREAM    4u
 
 /* RUN_CFG fields */
 #define BDF_RUN_SESSIONS_SHIFT 0u
