@@ -34,6 +34,7 @@ class Proof:
 # a pass is reported as an error as well as a time-out.
 PROOFS = [
     Proof("lock", "lock.sby", "", 300),
+    Proof("async_fifo", "async_fifo.sby", "", 600),
     Proof("bridge_answer", "bridge.sby", "answer", 600),
     Proof("occ_pulses", "occ_pulses.sby", "", 300),
     Proof("seq_response", "seq.sby", "response", 300),

@@ -1,0 +1,18 @@
+# Unbounded proof (abc pdr) of the asynchronous FIFO at 4 entries of 2 bits, with both
+# clocks free and no fairness assumed
+[options]
+mode prove
+multiclock on
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -I . --top bdf_async_fifo_formal bdf_sync.v bdf_async_fifo.v bdf_async_fifo_formal.sv
+prep -top bdf_async_fifo_formal
+
+[files]
+../../rtl/tech/bdf_sync.v
+../../rtl/bdf_async_fifo.v
+bdf_async_fifo_formal.sv
