@@ -40,6 +40,7 @@ module bdf_async_fifo #(
   reg                    rd_valid_q;
   reg  [      WIDTH-1:0] rd_data_q;
   reg                    rd_request_q;
+  reg                    rd_copied_q;
   reg                    rd_restart_q;
 
   // Cross the pointers and the emptying handshake
@@ -141,20 +142,24 @@ module bdf_async_fifo #(
   // A start while the last answer is still high waits for it to fall. Raising the request
   // at once would meet the old answer and copy a write pointer that can miss words written
   // since the write side resumed.
+  // The request falls one cycle after the copy, because the copied read pointer may change
+  // several gray bits at once. The write side then samples it settled when it resumes.
   wire rd_start_now = (rd_empty_start || rd_restart_q) && !rd_request_q && !rd_answer_sync;
-  wire rd_copy = rd_request_q && rd_answer_sync;
+  wire rd_copy = rd_request_q && rd_answer_sync && !rd_copied_q;
   wire rd_emptying_now = rd_request_q || rd_restart_q || rd_answer_sync;
 
   always @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       rd_request_q <= 1'b0;
+      rd_copied_q  <= 1'b0;
       rd_restart_q <= 1'b0;
     end else begin
       if (rd_start_now) begin
         rd_request_q <= 1'b1;
-      end else if (rd_copy) begin
+      end else if (rd_copied_q) begin
         rd_request_q <= 1'b0;
       end
+      rd_copied_q  <= rd_copy;
       rd_restart_q <= (rd_empty_start || rd_restart_q) && !rd_request_q && rd_answer_sync;
     end
   end
