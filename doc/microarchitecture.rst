@@ -244,3 +244,117 @@ writes the memory result windows of ``bdf_regfile`` through a private port.
 The register file performs a window write from the controller and an APB or bridge
 write to the same word in the same cycle in that order, but the lock refuses every master
 write while a run is busy, so the two never meet.
+
+Streaming scan
+==============
+
+``bdf_ssn`` contains the stream node on ``ssn_clk``, a receive FIFO from ``ssn_clk`` to
+``clk``, a transmit FIFO from ``clk`` to ``ssn_clk`` and the link on ``clk``. Its node
+side is reset by ``bdf_reset_sync`` on ``ssn_clk`` from the raw ``rst_n``, and its
+``clk`` side by the block's synchronized reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock
+     - Contents
+   * - ``bdf_ssn_node``
+     - ``ssn_clk``
+     - bus pipeline, enable synchronizer, sync and packet position, in-part extraction,
+       out-part insertion, overrun flag
+   * - ``bdf_async_fifo``
+     - both
+     - flop storage, gray pointers, registered head word, emptying handshake (receive
+       FIFO 32 words, transmit FIFO 8 words)
+   * - ``bdf_ssn_link``
+     - ``clk``
+     - word handshake with the shift controller, emptying on START and on disable, word
+       counters, status synchronizer
+
+Node pipeline
+-------------
+
+Every lane passes three registers. ``node_in_q`` samples ``ssn_data_in`` at the rising
+edge, ``node_pass_q`` takes it at the next rising edge with the bits of the out part
+replaced, and ``node_out_q`` drives ``ssn_data_out`` from the following falling edge.
+The three are plain data flops without reset, so the bus moves at the same delay
+whatever the control logic does. The enable crosses through ``bdf_sync`` and is
+``node_on``. The configuration fields are copied into ``ssn_clk`` flops without a
+synchronizer, because the register file refuses every change while the node is enabled.
+
+The control registers describe the bus cycle held in ``node_in_q``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``node_in_step_q``
+     - set in the cycle after the sync cycle, cleared while ``node_on`` is low
+   * - ``node_cycle_q``
+     - packet cycle, 0 to ``PACKET_CYCLES`` - 1
+   * - ``node_in_rel_q``, ``node_out_rel_q``
+     - bit base of the cycle (cycle x ``SSN_WIDTH``) minus the first bit of the in part
+       or of the out part, 15-bit signed
+   * - ``node_in_part_q``
+     - in-part bits gathered in earlier cycles of the packet
+   * - ``node_out_part_q``
+     - out part of the packet, the transmit word with its valid bit or zeros
+
+A packet starts in the next cycle when ``node_in_q`` holds the sync cycle (lane 0 high
+while enabled and not in step) or the last cycle of a packet. In that cycle both
+relative bases are loaded with minus the part's first bit, the cycle count returns to
+0, and the transmit FIFO's head word is taken into ``node_out_part_q`` when it is valid.
+In every other cycle in step the bases move up by ``SSN_WIDTH``. No lane needs a divide
+or a multiply.
+
+Extraction and insertion
+------------------------
+
+A part touches the current cycle when its relative base lies between 1 - ``SSN_WIDTH``
+and ``NUM_CHANNELS``. Only then are the low 7 bits of the base used, which is enough for
+every lane and every part bit. Bit ``k`` of the in part is on lane ``k`` minus the base
+when that lane exists, so each part bit has its own lane multiplexer and keeps its value
+from ``node_in_part_q`` otherwise. The cycle that holds the last in-part bit offers the
+word to the receive FIFO when the valid bit is set, so the write takes place at the next
+edge. Lane ``l`` carries out-part bit ``l`` plus the base, and ``node_pass_q`` takes
+that bit of ``node_out_part_q`` in place of the bus bit. A field may start at any bit and
+span any number of cycles, and the same logic serves a packet of one cycle, in which
+both bases are reloaded every cycle.
+
+When ``node_on`` falls the node leaves step, clears the overrun flag and pulses
+``node_tx_empty_start``. The overrun flag is set by a word that the receive FIFO drops
+while full and not emptying.
+
+FIFOs
+-----
+
+Both FIFOs are ``bdf_async_fifo`` with the words in flops. The write pointer and the read
+pointer cross in gray code through ``bdf_sync``, and each side computes its count from
+its own binary pointer and the decoded pointer that it receives. The read side moves the
+oldest word into a head register (``rd_data`` with ``rd_valid``) as soon as it is
+visible. ``rd_count`` counts the head word, so a count above one guarantees the next head
+word after a take. The write side frees an entry only when the head word is taken, which
+keeps the capacity at exactly ``2 ** DEPTH_LOG2`` words.
+
+An emptying runs as a four-phase handshake:
+
+#. ``rd_empty_start`` raises the read side's request and clears the head register. The
+   read side reports a count of zero from this cycle on.
+#. The write side drops every offered word from the cycle in which its synchronizer
+   shows the request, and raises its answer one cycle later, after its pointer has
+   settled.
+#. When the answer arrives, the read side copies the received write pointer into its
+   read pointers. It drops the request one cycle later, so the read pointer has settled
+   before the write side can resume.
+#. The write side takes words again in the cycle in which it sees the request low, and
+   drops its answer. The read side reads the FIFO again once the answer is low.
+
+A start that arrives while the answer of the previous emptying is still high waits for
+it to fall before it raises a new request. An earlier request would meet the old answer
+and copy a pointer that may lack words written since the write side resumed.
+
+The link empties the receive FIFO on ``seq_run_start`` and when ``rf_ssn_node_en``
+falls. It passes a take to the receive FIFO only while ``rx_valid`` is high, and derives
+``ssn_rx_ok`` and ``ssn_tx_ok`` from the counts, less one in a cycle that takes or pushes.
