@@ -24,4 +24,8 @@ rtl/sva/bdf_mbist_ctrl_bind.sv
 rtl/sva/bdf_mbist_cover.sv
 rtl/sva/bdf_mbist_collar_cover.sv
 rtl/sva/bdf_mbist_cover_bind.sv
+rtl/sva/bdf_async_fifo_checker.sv
+rtl/sva/bdf_ssn_checker.sv
+rtl/sva/bdf_ssn_cover.sv
+rtl/sva/bdf_ssn_bind.sv
 rtl/sva/bdf_bind.sv
