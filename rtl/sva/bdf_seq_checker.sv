@@ -17,7 +17,12 @@ module bdf_seq_checker (
     input wire       seq_evt_aborted,
     input wire       seq_evt_timeout,
     input wire       seq_evt_cfg_error,
-    input wire       seq_evt_hs_timeout
+    input wire       seq_evt_hs_timeout,
+    input wire       stream_q,
+    input wire       entry_due,
+    input wire       check_passed_q,
+    input wire       abort_pending_q,
+    input wire [2:0] seq_abort_source
 );
 
   `include "bdf_defs.vh"
@@ -112,6 +117,15 @@ module bdf_seq_checker (
   seq_hs_timeout_in_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_evt_hs_timeout |-> seq_busy && (seq_rst_req || !seq_test_mode));
+
+  // A stream run has passed its check before its entry edge
+  seq_stream_check_before_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_q && (seq_state == SEQ_CHECK) && entry_due && !abort_pending_q
+      |-> check_passed_q);
+
+  seq_abort_source_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort_source <= 3'd4);
 
   seq_hs_timeout_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_evt_hs_timeout |=> !seq_evt_hs_timeout);

@@ -33,7 +33,17 @@ module bdf_shift_checker #(
     input wire                   shift_topup_inject,
     input wire                   shift_raw_slice,
     input wire                   shift_raw_first,
-    input wire                   shift_raw_end
+    input wire                   shift_raw_end,
+    input wire                   seq_abort,
+    input wire                   ssn_stream,
+    input wire                   ssn_rx_ok,
+    input wire                   ssn_tx_ok,
+    input wire                   shift_rx_take,
+    input wire                   shift_tx_push,
+    input wire                   shift_cut,
+    input wire                   shift_load_wait,
+    input wire                   shift_init_wait,
+    input wire                   shift_raw_wait
 );
 
   `include "bdf_defs.vh"
@@ -83,6 +93,10 @@ module bdf_shift_checker #(
   logic [2:0] slice_history_q;
   logic [8:0] early_history_q;
   logic [1:0] init_history_q;
+  logic capture_window_q;
+  logic [7:0] capture_age_q;
+  logic [7:0] shift_count_q;
+  logic [6:0] init_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,6 +112,10 @@ module bdf_shift_checker #(
       slice_history_q <= '0;
       early_history_q <= '0;
       init_history_q <= '0;
+      capture_window_q <= 1'b0;
+      capture_age_q <= 8'd0;
+      shift_count_q <= 8'd0;
+      init_count_q <= 7'd0;
     end else begin
       if (seq_sess_start) begin
         busy_q <= 1'b1;
@@ -137,8 +155,44 @@ module bdf_shift_checker #(
       slice_history_q <= {slice_history_q[1:0], shift_slice || shift_raw_slice};
       early_history_q <= {early_history_q[7:0], shift_pulse_early};
       init_history_q  <= {init_history_q[0], shift_topup_clear || shift_topup_inject};
+
+      // Age of the capture window, 0 in the cycle of the W0 strobe
+      if (shift_window_w0) begin
+        capture_window_q <= 1'b1;
+        capture_age_q <= 8'd1;
+      end else begin
+        if (shift_load_start || shift_raw_first || shift_done) begin
+          capture_window_q <= 1'b0;
+        end
+        if (capture_age_q != 8'(AGE_MAX)) begin
+          capture_age_q <= capture_age_q + 8'd1;
+        end
+      end
+
+      // Shift pulses of a load and INIT steps before a load
+      if (shift_load_start) begin
+        shift_count_q <= {7'd0, shift_pulse_early};
+      end else if (shift_pulse_early && shift_count_q != 8'hFF) begin
+        shift_count_q <= shift_count_q + 8'd1;
+      end
+      if (shift_topup_clear) begin
+        init_count_q <= 7'd1;
+      end else if (shift_topup_inject && init_count_q != 7'h7F) begin
+        init_count_q <= init_count_q + 7'd1;
+      end
     end
   end
+
+  logic [7:0] capture_age;
+  logic capture_expected;
+  logic capture_pending;
+
+  assign capture_age = shift_window_w0 ? 8'd0 : capture_age_q;
+  assign capture_expected = (shift_window_w0 || capture_window_q) &&
+      (10'(capture_age) + 10'd1 >= 10'(seq_se_pre)) &&
+      (10'(capture_age) + 10'd2 <= 10'(seq_se_pre) + 10'(seq_nslot));
+  assign capture_pending = (shift_window_w0 || capture_window_q) &&
+      (10'(capture_age) + 10'd2 <= 10'(seq_se_pre) + 10'(seq_nslot));
 
   logic capture_low;
   logic slice_before_early;
@@ -212,13 +266,23 @@ module bdf_shift_checker #(
   // Slice 0 of a load or a raw unload follows W0 by the window length
   slice0_after_w0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first |->
+      ((shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first) && !ssn_stream |->
       since_w0_valid_q && since_w0_q == 8'(seq_window) - 8'(half));
 
-  // Pattern period is L * DIV + WN
+  // A stream wait only ever moves slice 0 later
+  slice0_after_w0_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first) && ssn_stream |->
+      since_w0_valid_q && since_w0_q >= 8'(seq_window) - 8'(half));
+
+  // Pattern period is L * DIV + WN, or longer by the stream waits
   pattern_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_load_start && since_load_valid_q |-> since_load_q == period);
+      shift_load_start && since_load_valid_q && !ssn_stream |-> since_load_q == period);
+
+  pattern_period_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_start && since_load_valid_q && ssn_stream |-> since_load_q >= period);
 
   // Channel words in top-up sessions, raw bits one cycle after their slice edge in a re-run
   chan_strobe_events :
@@ -243,10 +307,74 @@ module bdf_shift_checker #(
   raw_never_with_load_slice :
   assert property (@(posedge clk) disable iff (!rst_n) shift_raw_slice |-> !shift_slice);
 
-  // The last INIT edge is two cycles before slice 0
+  // The last INIT edge is two cycles before slice 0, or earlier after a stream wait
   init_before_slice0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_load_start && topup |-> init_history_q[1] && !init_history_q[0]);
+      shift_load_start && topup && !ssn_stream |-> init_history_q[1] && !init_history_q[0]);
+
+  init_before_slice0_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_start && topup && ssn_stream |-> !init_history_q[0] &&
+      (init_count_q == seq_init));
+
+  // Capture slots keep their edges from W0, also while an INIT step waits
+  capture_slots_from_w0 :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_capture_valid == capture_expected);
+
+  // Every load has L shift pulses
+  shift_pulses_per_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_window_w0 || (shift_tail_w0 && !rerun) |-> shift_count_q == 8'(MAX_CHAIN_LEN));
+
+  // Words are taken and raw words pushed only where the stream has them
+  rx_take_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_rx_take |-> $past(ssn_rx_ok));
+
+  tx_push_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_tx_push |-> $past(ssn_tx_ok));
+
+  rx_take_at_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_rx_take == (ssn_stream && topup && chan_strobe));
+
+  tx_push_at_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_tx_push == (ssn_stream && rerun && chan_strobe));
+
+  waits_only_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_wait || shift_init_wait || shift_raw_wait |-> ssn_stream);
+
+  // An abort ends a load or raw-unload wait at once
+  abort_in_period_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abort && (shift_load_wait || shift_raw_wait) |=> shift_done && shift_cut);
+
+  // An abort at an INIT wait waits for the capture slots and SE_POST
+  abort_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_cut && topup && capture_window_q |->
+      10'(capture_age) > 10'(seq_se_pre) + 10'(seq_nslot) + 10'(seq_se_post));
+
+  cut_only_by_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_cut |-> shift_done && $past(
+      seq_abort
+  ));
+
+  // Stream waits and the aborts that meet them
+  cover_load_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_load_wait && !seq_abort);
+  cover_init_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_init_wait && !seq_abort);
+  cover_raw_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_raw_wait && !seq_abort);
+  cover_abort_load_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_load_wait && seq_abort);
+  cover_abort_init_wait_in_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shift_init_wait && seq_abort && capture_pending);
+  cover_abort_raw_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_raw_wait && seq_abort);
 
   // Strobes only inside a session
   strobes_in_session :

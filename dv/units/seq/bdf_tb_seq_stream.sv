@@ -359,7 +359,17 @@ module bdf_tb_seq_stream #(
       .shift_topup_inject(shift_topup_inject),
       .shift_raw_slice(shift_raw_slice),
       .shift_raw_first(shift_raw_first),
-      .shift_raw_end(shift_raw_end)
+      .shift_raw_end(shift_raw_end),
+      .seq_abort(seq_abort),
+      .ssn_stream(rf_ssn_source),
+      .ssn_rx_ok(ssn_rx_ok),
+      .ssn_tx_ok(ssn_tx_ok),
+      .shift_rx_take(shift_rx_take),
+      .shift_tx_push(shift_tx_push),
+      .shift_cut(shift_cut),
+      .shift_load_wait(u_shift_ctrl.shift_load_wait),
+      .shift_init_wait(u_shift_ctrl.shift_init_wait),
+      .shift_raw_wait(u_shift_ctrl.shift_raw_wait)
   );
 
 endmodule

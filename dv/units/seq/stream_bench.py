@@ -38,13 +38,14 @@ class Params:
     num_domains: int
     prpg_width: int
     num_sessions: int
+    num_mems: int
     ssn_width: int
 
     @classmethod
     def from_dut(cls, dut):
         return cls(*(int(getattr(dut, name).value) for name in (
             "MAX_CHAIN_LEN", "NUM_CHAINS", "NUM_CHANNELS", "NUM_DOMAINS", "PRPG_WIDTH",
-            "NUM_SESSIONS", "SSN_WIDTH")))
+            "NUM_SESSIONS", "NUM_MEMS", "SSN_WIDTH")))
 
     @property
     def raw_periods(self):
@@ -230,6 +231,11 @@ class StreamBench:
                 self.note("res_ran", self.read(seq.seq_session))
             if self.read(seq.seq_res_aborted):
                 self.note("res_aborted", self.read(seq.seq_session))
+            if self.read(seq.abort_pending_q) and not self.edges("abort_pending"):
+                self.note("abort_pending", edge)
+            for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]:
+                if self.read(getattr(shift, name)):
+                    self.note(name, edge)
             if self.read(seq.seq_evt_done):
                 self.note("done", edge)
                 self.note("abort_source", self.read(seq.seq_abort_source))
@@ -332,3 +338,96 @@ def expected_timeline(cfg, params, start, memory_ends=()):
         sessions.append({"lead": lead, "init": init, "first": first, "last": last})
         reference = last + div + 5
     return {"entry": entry, "sessions": sessions, "exit": reference + 1}
+
+
+# Configuration check of the bench's fields, from the specification's tables
+
+NUM_SEEDS = 8
+GOLDEN_DEPTH = 32
+CAPTURE_SLOTS = 16
+STREAM_MAX_INIT = 16
+
+
+def intervals_of(sess):
+    return 1 if sess.checkpoint == 0 else ceil_div(sess.patterns, sess.checkpoint)
+
+
+def logic_code(sess, cfg, params):
+    """Codes 6 to 12 of a BIST or top-up session; fill, X slices and goldens are fixed."""
+    if sess.patterns == 0:
+        return 6
+    if sess.domains == 0 or sess.domains >> params.num_domains:
+        return 7
+    for domain in range(8):
+        if (sess.domains >> domain) & 1:
+            start = (sess.pulse_start >> (4 * domain)) & 0xF
+            count = ((sess.pulse_count >> (2 * domain)) & 3) + 1
+            if start + count > CAPTURE_SLOTS:
+                return 8
+    seeds = 1 if sess.reseed == 0 else ceil_div(sess.patterns, sess.reseed)
+    if sess.mode == 0 and sess.seed_base + seeds > NUM_SEEDS:
+        return 9
+    if intervals_of(sess) > GOLDEN_DEPTH:
+        return 10
+    if sess.mode == 1 and sess.init > 64:
+        return 12
+    return 0
+
+
+def bandwidth_broken(cfg, sess, params):
+    length, div, packet = params.max_chain_len, cfg.div, cfg.packet_cycles
+    init = cfg.init_effective(sess, params)
+    window = cfg.window(sess, params)
+    return packet > div or packet * (length + init + 2) > length * div + window or \
+        init > STREAM_MAX_INIT
+
+
+def expected_check(cfg, params):
+    """Configuration error code and session of a run, (0, 0) when it passes."""
+    count = len(cfg.sessions)
+    if count == 0 or count > params.num_sessions:
+        return 1, 0
+    if cfg.div_sel == 3:
+        return 2, 0
+    if cfg.se_pre == 0:
+        return 3, 0
+    if cfg.se_post == 0:
+        return 4, 0
+    if cfg.stream:
+        if cfg.timeout == 0:
+            return 19, 0
+        if cfg.overrun:
+            return 20, 0
+        field = (params.num_channels + 1) * (cfg.rx_en + cfg.tx_en)
+        if cfg.node_en and cfg.offset + field > cfg.packet_cycles * params.ssn_width:
+            return 21, 0
+    for index in range(count):
+        sess = cfg.session(index)
+        if sess.mode == 3:
+            if sess.mem_mode == 3:
+                return 5, index
+            if sess.mem_set == 0 or sess.mem_set >> params.num_mems:
+                return 16, index
+            continue
+        if sess.mode == 2:
+            target = cfg.session(sess.diag_session) if sess.diag_session < params.num_sessions \
+                else None
+            if target is None or target.mode != 0:
+                return 14, index
+            code = logic_code(target, cfg, params)
+            if code:
+                return code, index
+            if sess.diag_interval >= intervals_of(target):
+                return 15, index
+            if cfg.stream and not (cfg.node_en and cfg.tx_en):
+                return 23, index
+            continue
+        code = logic_code(sess, cfg, params)
+        if code:
+            return code, index
+        if sess.mode == 1 and cfg.stream:
+            if not (cfg.node_en and cfg.rx_en):
+                return 22, index
+            if bandwidth_broken(cfg, sess, params):
+                return 24, index
+    return 0, 0

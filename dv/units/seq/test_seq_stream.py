@@ -1,11 +1,16 @@
 """Stream run timing and flow control of the sequencer and the timing engine"""
 
+import random
+from dataclasses import replace
+
 import cocotb
 import pytest
 
 from dv.common.runner import REPO_ROOT, run_cocotb
-from stream_bench import (Session, StreamBench, StreamConfig, expected_timeline,
-                          measured_timeline, progress)
+from stream_bench import (Session, StreamBench, StreamConfig, expected_check,
+                          expected_timeline, measured_timeline, progress, rerun_patterns)
+
+RANDOM_CHECKS = 150
 
 
 # Runs that cover every session kind, each DIV, the lead-in extension and the fast-forward
@@ -77,6 +82,269 @@ async def stream_timeline(dut):
         progress(f"timeline run {number}: DIV {cfg.div}, PACKET_CYCLES {cfg.packet_cycles}, "
                  f"modes {[sess.mode for sess in cfg.sessions]}")
         await check_timeline(dut, cfg)
+
+
+def words_of_run(cfg, params):
+    """Receive words that the top-up sessions of a complete run take."""
+    return sum((cfg.session(index).patterns + 1) *
+               (params.max_chain_len + cfg.init_effective(cfg.session(index), params))
+               for index in range(len(cfg.sessions)) if cfg.session(index).mode == 1)
+
+
+def raw_words_of_run(cfg, params):
+    return sum(rerun_patterns(cfg, cfg.session(index)) * params.raw_periods
+               for index in range(len(cfg.sessions)) if cfg.session(index).mode == 2)
+
+
+def capture_pulses(bench, w0, cfg, sess):
+    """Capture pulse edges of each domain in the window that starts at W0."""
+    counts = []
+    for domain in range(bench.params.num_domains):
+        if not (sess.domains >> domain) & 1:
+            counts.append([])
+            continue
+        start = (sess.pulse_start >> (4 * domain)) & 0xF
+        count = ((sess.pulse_count >> (2 * domain)) & 3) + 1
+        slots = range(w0 + cfg.se_pre + start, w0 + cfg.se_pre + start + count)
+        counts.append([edge for edge in bench.edges(f"pulse{domain}") if edge in slots])
+    return counts
+
+
+WAIT_CONFIG = StreamConfig(
+    sessions=[Session(mode=1, patterns=3, init=16), Session(mode=0, patterns=7, checkpoint=2),
+              Session(mode=2, diag_session=1, diag_interval=1), Session(mode=1, patterns=2)],
+    div_sel=1, packet_m1=0)
+
+
+@cocotb.test()
+async def stream_waits(dut):
+    """Loads, INIT steps and raw unloads wait for the stream and then go on."""
+    rng = random.Random(7)
+    kinds = set()
+    for supply_rate, drain_rate in [(0.3, 0.1), (0.6, 0.4), (0.1, 0.05)]:
+        progress(f"waits with a word in {supply_rate:.0%} and a free entry in {drain_rate:.0%} "
+                 f"of the cycles")
+        bench = StreamBench(dut, WAIT_CONFIG, supply=lambda b, c: rng.random() < supply_rate,
+                            drain=lambda b, c: rng.random() < drain_rate)
+        await bench.reset()
+        await bench.run(limit=400000)
+        params = bench.params
+        kinds |= {name for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]
+                  if bench.edges(name)}
+        assert bench.edges("res_ran") == list(range(len(WAIT_CONFIG.sessions)))
+        assert not bench.edges("res_aborted") and not bench.edges("shift_cut")
+        assert len(bench.edges("shift_rx_take")) == words_of_run(WAIT_CONFIG, params), \
+            f"{len(bench.edges('shift_rx_take'))} words taken"
+        assert len(bench.edges("shift_tx_push")) == raw_words_of_run(WAIT_CONFIG, params)
+        # Every window keeps its capture pulses at their edges from W0
+        for w0 in bench.edges("shift_window_w0"):
+            session = max(i for i, lead in enumerate(bench.edges("sess_start")) if lead < w0)
+            sess = WAIT_CONFIG.applied(session)
+            for domain, pulses in enumerate(capture_pulses(bench, w0, WAIT_CONFIG, sess)):
+                if (sess.domains >> domain) & 1:
+                    assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
+                        f"window at {w0}: domain {domain} pulses {pulses}"
+    assert len(kinds) == 3, f"only these waits happened: {sorted(kinds)}"
+
+
+def starve_after(words):
+    """Supply the first `words` words of the run, then nothing."""
+    def supply(bench, cycle):
+        return len(bench.edges("shift_rx_take")) + bench.read(bench.dut.tb_rx_count) < words
+    return supply
+
+
+def abort_when(condition):
+    """Press ABORT for one cycle the first time condition holds."""
+    state = {"done": False}
+
+    def abort(bench, cycle):
+        if not state["done"] and condition(bench):
+            state["done"] = True
+            return True
+        return False
+    return abort
+
+
+async def run_abort(dut, cfg, **options):
+    bench = StreamBench(dut, cfg, **options)
+    await bench.reset()
+    await bench.run()
+    assert bench.edges("done") and bench.edges("abort_pending"), "run not aborted"
+    return bench
+
+
+def exit_stop(bench):
+    return [edge for edge, level in bench.edges("se_change") if level == 0][-1]
+
+
+@cocotb.test()
+async def stream_aborts(dut):
+    """An abort ends a load or raw-unload wait at once, and an INIT wait after SE_POST."""
+    params = StreamBench(dut, WAIT_CONFIG).params
+    length = params.max_chain_len
+    cfg = StreamConfig(sessions=[Session(mode=1, patterns=3, init=16)], div_sel=1,
+                       packet_m1=0, se_post=3)
+
+    # Load wait: words run out in the middle of load 1
+    progress("abort during a load wait")
+    words = 2 * (16 + length) - 3
+    bench = await run_abort(dut, cfg, supply=starve_after(words),
+                            abort_at=abort_when(lambda b: len(b.edges("shift_load_wait")) > 5))
+    pending = bench.edges("abort_pending")[0]
+    assert bench.edges("shift_load_wait")[-1] >= pending - 1
+    assert bench.edges("shift_cut"), "load wait not cut"
+    assert exit_stop(bench) == pending + 3, f"stop at {exit_stop(bench)}, pending at {pending}"
+    assert not [edge for edge in bench.edges("pulse") if pending < edge < exit_stop(bench)]
+    assert bench.edges("res_aborted") == [0] and not bench.edges("res_ran")
+    assert len(bench.edges("shift_window_w0")) == 1, "the interrupted load was captured"
+
+    # INIT wait inside the capture window: words run out after INIT word 2 of window 1
+    progress("abort during an INIT wait that overlaps the capture slots")
+    words = (16 + length) + 3
+    bench = await run_abort(dut, cfg, supply=starve_after(words),
+                            abort_at=abort_when(lambda b: bool(b.edges("shift_init_wait"))))
+    w0 = bench.edges("shift_window_w0")[-1]
+    sess = cfg.session(0)
+    end = w0 + cfg.se_pre + sess.slots(params) + cfg.se_post
+    assert bench.edges("abort_pending")[0] < end - 1, "abort came after the capture slots"
+    assert exit_stop(bench) == end + 2, f"stop at {exit_stop(bench)}, expected {end + 2}"
+    for domain, pulses in enumerate(capture_pulses(bench, w0, cfg, sess)):
+        assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
+            f"domain {domain} lost capture pulses: {pulses}"
+    assert bench.edges("res_aborted") == [0] and bench.edges("shift_cut")
+
+    # Raw-unload wait: the transmit FIFO never frees an entry
+    progress("abort during a raw-unload wait")
+    rerun = StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=2)],
+                         div_sel=0, packet_m1=0)
+    bench = await run_abort(dut, rerun, drain=lambda b, c: False,
+                            abort_at=abort_when(lambda b: len(b.edges("shift_raw_wait")) > 3))
+    pending = bench.edges("abort_pending")[0]
+    assert len(bench.edges("shift_tx_push")) == 8
+    assert exit_stop(bench) == pending + 3, f"stop at {exit_stop(bench)}, pending at {pending}"
+    assert bench.edges("res_aborted") == [0]
+
+    # Timeout and stream error during a load wait
+    progress("timeout during a load wait")
+    timed = StreamConfig(sessions=[Session(mode=1, patterns=3, init=16)], div_sel=1,
+                         packet_m1=0, timeout=1)
+    bench = await run_abort(dut, timed, supply=starve_after(20))
+    assert bench.edges("abort_source") == [3]
+    assert exit_stop(bench) == bench.edges("abort_pending")[0] + 3
+    progress("stream error during a load wait")
+    bench = StreamBench(dut, cfg, supply=starve_after(20))
+    await bench.reset()
+    overrun_at = 420
+
+    def drive_overrun(bench, cycle):
+        bench.dut.ssn_overrun.value = int(cycle >= overrun_at)
+        return False
+    bench.abort_at = drive_overrun
+    await bench.run()
+    assert bench.edges("abort_source") == [4]
+    assert exit_stop(bench) == bench.edges("abort_pending")[0] + 3
+
+
+def base_check_config(**overrides):
+    cfg = StreamConfig(sessions=[Session(mode=1, patterns=1, init=4), Session(mode=0, patterns=3),
+                                 Session(mode=2, diag_session=1), Session(mode=0, patterns=1)],
+                       div_sel=1, packet_m1=0)
+    for name, value in overrides.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+def with_session(cfg, index, **fields):
+    sess = replace(cfg.sessions[index], **fields)
+    cfg.sessions = cfg.sessions[:index] + [sess] + cfg.sessions[index + 1:]
+    return cfg
+
+
+CHECK_CASES = [
+    ("passing stream run", base_check_config(), (0, 0)),
+    ("SE_POST before the timeout", base_check_config(se_post=0, timeout=0), (4, 0)),
+    ("timeout off", base_check_config(timeout=0, overrun=1), (19, 0)),
+    ("overrun before the field", base_check_config(overrun=1, offset=8000), (20, 0)),
+    ("field past the packet", base_check_config(offset=3), (21, 0)),
+    ("field that just fits", base_check_config(offset=2), (0, 0)),
+    ("field ignored with the node off", base_check_config(offset=8000, node_en=0), (22, 0)),
+    ("pattern count before the receive part",
+     with_session(base_check_config(rx_en=0), 0, patterns=0), (6, 0)),
+    ("receive part off", base_check_config(rx_en=0, packet_m1=5), (22, 0)),
+    ("transmit part off", base_check_config(tx_en=0), (23, 2)),
+    ("interval before the transmit part",
+     with_session(base_check_config(tx_en=0), 2, diag_interval=1), (15, 2)),
+    ("packet longer than the shift period", base_check_config(packet_m1=4), (24, 0)),
+    ("packets over the pattern period", with_session(base_check_config(packet_m1=3), 0, init=16),
+     (24, 0)),
+    ("INIT over 16", with_session(base_check_config(div_sel=2, packet_m1=0), 0, init=17),
+     (24, 0)),
+    ("top-up after a slow re-run",
+     StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=1),
+                            Session(mode=1, patterns=1, init=4)], div_sel=0, packet_m1=3),
+     (24, 2)),
+    ("slow re-run alone", StreamConfig(sessions=[Session(mode=2, diag_session=1),
+                                                 Session(mode=0, patterns=1)],
+                                       div_sel=0, packet_m1=3), (0, 0)),
+    ("pin mode ignores the stream fields",
+     base_check_config(stream=0, timeout=0, overrun=1, rx_en=0, tx_en=0, packet_m1=7), (0, 0)),
+]
+
+
+def random_check_config(rng, params):
+    sessions = []
+    for _ in range(rng.randint(1, params.num_sessions)):
+        mode = rng.choice([0, 1, 1, 2, 3])
+        sess = Session(mode=mode, patterns=rng.choice([0, 1, 2, 3]), init=rng.choice([0, 3, 9, 17]),
+                       reseed=rng.choice([0, 1, 2]), checkpoint=rng.choice([0, 1, 2]),
+                       seed_base=rng.choice([0, 2, 7]), domains=rng.choice([1, 2, 3, 4]),
+                       pulse_start=rng.choice([0x20, 0xF0]),
+                       diag_session=rng.randint(0, params.num_sessions - 1),
+                       diag_interval=rng.choice([0, 1, 3]), mem_mode=rng.choice([0, 0, 3]),
+                       mem_set=rng.choice([0, 1, 2]))
+        sessions.append(sess)
+    return StreamConfig(sessions=sessions, div_sel=rng.randint(0, 2),
+                        se_pre=rng.choice([0, 1, 2]), se_post=rng.choice([0, 1, 5]),
+                        timeout=rng.choice([0, 64, 64]), stream=rng.choice([0, 1, 1]),
+                        node_en=rng.choice([0, 1, 1]), rx_en=rng.choice([0, 1, 1]),
+                        tx_en=rng.choice([0, 1, 1]), packet_m1=rng.choice([0, 0, 1, 2, 7, 255]),
+                        offset=rng.choice([0, 3, 12, 2040]), overrun=rng.choice([0, 0, 0, 1]))
+
+
+async def check_code_of(dut, cfg):
+    """Run START and return the code and session, aborting a run that passes."""
+    bench = StreamBench(dut, cfg, abort_at=lambda b, c: bool(b.edges("gates_closed")),
+                        mb_done=memory_stand_in)
+    await bench.reset()
+    await bench.run()
+    if bench.edges("cfg_error"):
+        return bench, (bench.edges("cfg_code")[0], bench.edges("cfg_session")[0])
+    assert bench.edges("gates_closed"), "run neither failed the check nor entered test mode"
+    if cfg.stream:
+        expected = bench.edges("start")[0] + 64 * (bench.params.num_sessions + 1)
+        assert bench.edges("gates_closed")[0] == expected, "stream run missed its entry edge"
+    return bench, (0, 0)
+
+
+@cocotb.test()
+async def stream_config_check(dut):
+    """Codes 19 to 24 in their order among the other codes."""
+    params = StreamBench(dut, StreamConfig()).params
+    for name, cfg, (code, session) in CHECK_CASES:
+        assert expected_check(cfg, params) == (code, session), f"case '{name}' builds another code"
+        _, got = await check_code_of(dut, cfg)
+        progress(f"{name}: code {got[0]} session {got[1]}")
+        assert got == (code, session), f"case '{name}': code {got}, expected {(code, session)}"
+    rng = random.Random(11)
+    seen = set()
+    for number in range(RANDOM_CHECKS):
+        cfg = random_check_config(rng, params)
+        expected = expected_check(cfg, params)
+        _, got = await check_code_of(dut, cfg)
+        assert got == expected, f"random run {number} {cfg}: code {got}, expected {expected}"
+        seen.add(got[0])
+    progress(f"random runs gave codes {sorted(seen)}")
 
 
 SOURCES = [
