@@ -32,7 +32,8 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 #   two-flop synchronizers.
 # - The node fields (receive and transmit enables, packet length, field offset) reach the
 #   ssn_clk side unsynchronized. The register file refuses every write to them while the
-#   node is enabled, and the node reads them only after its synchronized enable has risen.
+#   node is enabled, and the node uses its copies of them only after its synchronized
+#   enable has risen, at least two ssn_clk cycles after their last change.
 # - The overrun, in-step and node-enabled status levels cross to clk through two-flop
 #   synchronizers.
 # - The ssn_clk reset synchronizer releases from the rst_n port, which is false below.
@@ -133,10 +134,9 @@ set_output_delay -clock ssn_clk -clock_fall -max [expr {$ssn_period - $ssn_out_m
   [get_ports {ssn_data_out[*]}]
 set_output_delay -clock ssn_clk -clock_fall -min [expr {-$ssn_out_min}] [get_ports {ssn_data_out[*]}]
 
-# The pass-through flops sample at the rising edge and drive the falling-edge output
-# flops, which gives half an ssn_clk period (7.8 ns) to a path of one flop and a
-# multiplexer, so they carry no exception. They have no reset, so the rst_n false path
-# below does not reach them.
+# The last rising-edge pass-through flop drives the falling-edge output flop directly,
+# which gives the path half an ssn_clk period (7.8 ns), so it carries no exception. The
+# pass-through flops have no reset, so the rst_n false path below does not reach them.
 
 # Asynchronous resets are synchronized inside the block
 set_false_path -from [get_ports {rst_n trst_n}]
