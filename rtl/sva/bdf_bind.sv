@@ -97,7 +97,7 @@ bind bdf_lbist_top bdf_shift_checker #(
     .seq_init(seq_init),
     .mb_active(mb_active),
     .cut_se(cut_se),
-    .chan_strobe(chan_strobe),
+    .chan_strobe(shift_chan_strobe),
     .shift_pulse_early(shift_pulse_early),
     .shift_capture_valid(shift_capture_valid),
     .shift_slice(shift_slice),
@@ -110,7 +110,17 @@ bind bdf_lbist_top bdf_shift_checker #(
     .shift_topup_inject(shift_topup_inject),
     .shift_raw_slice(shift_raw_slice),
     .shift_raw_first(shift_raw_first),
-    .shift_raw_end(shift_raw_end)
+    .shift_raw_end(shift_raw_end),
+    .seq_abort(seq_abort),
+    .ssn_stream(ssn_stream),
+    .ssn_rx_ok(ssn_rx_ok),
+    .ssn_tx_ok(ssn_tx_ok),
+    .shift_rx_take(shift_rx_take),
+    .shift_tx_push(shift_tx_push),
+    .shift_cut(shift_cut),
+    .shift_load_wait(u_shift_ctrl.shift_load_wait),
+    .shift_init_wait(u_shift_ctrl.shift_init_wait),
+    .shift_raw_wait(u_shift_ctrl.shift_raw_wait)
 );
 
 bind bdf_lbist_top bdf_misr_checker #(
@@ -155,8 +165,8 @@ bind bdf_lbist_top bdf_bypass_checker #(
     .shift_raw_slice(shift_raw_slice),
     .shift_raw_first(shift_raw_first),
     .shift_raw_end(shift_raw_end),
-    .chan_strobe(chan_strobe),
-    .chan_out(chan_out),
+    .chan_strobe(shift_chan_strobe),
+    .chan_out(bypass_chan_out),
     .prpg_ring(prpg_ring),
     .prpg_toggle(prpg_toggle),
     .cmp_misr_valid(cmp_misr_valid),
