@@ -247,6 +247,11 @@ Ports
      - 1
      - clk
      - interrupt, level, the OR of enabled sticky status bits
+   * - ``ssn_clk``, ``ssn_data_in``, ``ssn_data_out``
+     - in, in, out
+     - see Packetized streaming scan
+     - ``ssn_clk``
+     - streaming scan bus
    * - ``mbist_cmd_*``, ``mbist_mem_sel``, ``mbist_chain_si``, ``mbist_chain_so``
      - out, in
      - see Memory BIST with repair
@@ -269,6 +274,8 @@ request from the TAP side (a four-phase handshake through two-flop synchronizers
 held stable while the request is high) and the TAP reset level described under Abort.
 The handshake is cleared only while ``trst_n`` and ``rst_n`` are both low, so you must
 assert both together at power-up. Either reset alone leaves it to finish its four phases.
+The streaming scan clock ``ssn_clk`` is asynchronous to both, and its crossings are
+described under Packetized streaming scan.
 
 The handshake reset is the OR of two asynchronous resets, so a very short overlap of the
 two gives it a runt pulse. Whenever ``rst_n`` and ``trst_n`` are both low, you must keep
