@@ -2334,6 +2334,10 @@ cycles more. A re-run session keeps to this timeline only while its raw unloads 
 wait for the transmit FIFO. A wait moves every later edge of the run, which is why a
 top-up session after a re-run session with ``PC`` > ``DIV`` is refused.
 
+The configuration check of a stream run takes 5 cycles for each BIST or memory session,
+9 for each top-up session and 22 for each re-run session, so it always ends long before
+``T0``.
+
 The bandwidth rule below lets a tester meet every word in time. Let ``T_k`` be the edge at
 which the block takes word ``k`` of the run in this timeline, counting every word of every
 top-up session of the run in order, and let ``w_k`` be the ``ssn_clk`` edge at which the
@@ -2403,15 +2407,33 @@ before the test entry edge of a stream run.
 Abort in stream mode
 --------------------
 
-A pending abort (ABORT key, timeout, TAP reset of a TAP-started run, or stream error)
-takes effect at once while a load of a top-up session waits for a word or a raw unload
-waits for a free transmit entry, because no capture pulse is in progress then. The exit
-handshake begins at the next edge, and the interrupted load neither captures nor closes
-an interval. An abort that meets an INIT step waiting inside a capture window takes
-effect once the window's last capture slot and ``SE_POST`` are done, at edge ``W0`` +
-``SE_PRE`` + ``NSLOT`` + ``SE_POST``, because the INIT steps overlap the capture slots.
-Otherwise an abort waits for the next pattern boundary as in pin mode. The session gets
-``RES_STATUS`` bit 2 in each case.
+A pending abort (ABORT key, timeout, TAP reset of a TAP-started run, or stream error) ends a
+stream wait only where no capture pulse is in progress. With ``A`` the edge at which the
+abort becomes pending (for a stream error, the edge that sets ``STICKY`` bit 7) and ``Z``
+the end of the session as in Stream run timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - The abort meets
+     - Effect
+   * - a load of a top-up session waiting for a word, slice 0 included
+     - at once: ``Z`` = ``A`` + 2, and every ``cut_se`` falls (stop of the exit handshake) at ``A`` + 3
+   * - a raw unload waiting for a free transmit entry
+     - at once, as a load wait
+   * - an INIT step waiting in the lead-in
+     - at once, as a load wait
+   * - an INIT step waiting inside a capture window
+     - after the window's capture slots and ``SE_POST``: with ``Q`` = ``W0`` + ``SE_PRE`` + ``NSLOT`` + ``SE_POST``, ``Z`` = ``Q`` + 1 and the stop is at ``Q`` + 2, or at once as a load wait when the abort becomes pending after edge ``Q`` - 1 and the step still waits
+   * - no wait
+     - at the next pattern boundary, as in pin mode
+
+The INIT steps overlap the capture slots, so an abort that meets an INIT wait lets the
+window's capture pulses and its ``SE_POST`` cycles complete, also when the wait lasts past
+the slice 0 edge of pin mode. A load interrupted by an abort neither captures nor closes an
+interval. The session gets ``RES_STATUS`` bit 2 in every case, also when the interrupted
+load is the filler load. An abort while a passed stream run waits for its test entry edge
+ends the run as an abort during the configuration check does, without entering test mode.
 
 Resets and the stream
 ---------------------

@@ -64,6 +64,15 @@ edge, so the datapath needs a single strobe:
    * - ``shift_raw_end``
      - strobe for ``E(U-1) + DIV``
      - ``chan_out`` returns low
+   * - ``shift_rx_take``
+     - in stream mode, the ``chan_strobe`` cycles of a top-up session
+     - stream link pops the receive word that the datapath takes at the same edge
+   * - ``shift_tx_push``
+     - in stream mode, the ``chan_strobe`` cycles of a raw unload
+     - stream link pushes the raw word into the transmit FIFO
+   * - ``shift_cut``
+     - one cycle, with a ``shift_done`` that ends a stream wait on an abort
+     - sequencer reports the session as aborted even in its last load
 
 ``seq_stop`` is sampled twice per pattern: in the cycle of the load's last
 ``shift_slice`` (high turns the following window into the tail) and two cycles before
@@ -77,6 +86,57 @@ the ``U`` slices. The gap decision point moves to the period after the last raw 
 there ``seq_load_last`` sends the engine to the tail, ``seq_stop`` ends the session, and
 otherwise the next load's slice 0 is strobed. The sequencer keeps ``load_last`` out of
 ``seq_stop`` in a re-run, so the load decision point reacts to an abort only.
+
+Stream waits
+------------
+
+In stream mode the link tells the engine with ``ssn_rx_ok`` whether a take in the next
+cycle finds a receive word, and with ``ssn_tx_ok`` whether a push finds a free transmit
+entry. Each event that needs a word or an entry is decided one cycle ahead, so the engine
+checks the flag in the cycle in which it would decide the event and otherwise repeats
+that cycle:
+
+* A load holds its phase counter at the slice decision phase. The slice strobe, the
+  slice index and, at ``DIV`` = 2, the pulse decided in the same cycle all wait, so the
+  shift pulse stays ``H`` after its slice edge and the period stretches.
+* A raw unload holds its phase counter in the same way on ``ssn_tx_ok``.
+* INIT steps are counted. A step is due once the gap counter has reached the first INIT
+  edge and fewer than ``INIT_eff`` steps are done, so without a wait the count follows the
+  gap counter exactly as in pin mode, and after a wait the remaining steps follow one per
+  cycle. The ring holds while a step waits.
+* Slice 0 is due from its pin-mode gap value on and is decided when its word is there and
+  the cycle after the last INIT step has passed. The engine then enters ``SHIFT_LOAD`` (or
+  ``SHIFT_UNLOAD``) at phase ``H``, so the following periods keep their phases.
+
+The gap counter never waits in a window. Scan enable, the capture slots, ``W0`` and the
+INIT due edges are decoded from it, so they keep their pin-mode edges whatever the
+stream does. It stops at its top value, which lies past every decoded gap value.
+
+The lead-in of a streamed top-up session starts with ``seq_lead_extra`` cycles (32
+packets) in which the gap counter stays at zero, so the lead-in and all later edges of the
+session move by that amount. The sequencer computes the extension from
+``PACKET_CYCLES`` when it latches the session.
+
+``seq_abort`` is the pending abort. A load wait or a raw-unload wait with ``seq_abort``
+high ends the session in that cycle, as does a slice 0 wait. An INIT wait ends it once the
+gap counter has reached ``W0`` + ``SE_PRE`` + ``NSLOT`` + ``SE_POST``, and in the lead-in at
+once. A pending abort at the slice 0 decision waits for that gap value too while an INIT
+step waits, so the capture slots and ``SE_POST`` always complete. ``shift_cut`` marks
+the ends in a wait, so a filler load cut short is reported aborted and not run.
+
+Stream entry and check
+----------------------
+
+The sequencer latches the channel source at START. In a stream run it counts the cycles
+from START and enters test mode only when the count reaches 64 * (``NUM_SESSIONS`` + 1)
+- 1, holding a passed check in ``check_passed_q`` meanwhile. The configuration check adds
+the stream codes in stream mode only, so pin-mode runs keep their check length. The
+bandwidth rule needs ``PACKET_CYCLES`` times the words of a pattern. The check first
+requires ``PACKET_CYCLES`` <= ``DIV``, which bounds the factor to 8, and then forms the
+product in four shift-and-add steps, most significant multiplier bit first. The packet
+size in bits, ``PACKET_CYCLES`` * ``SSN_WIDTH``, is a product with a constant and is
+registered every cycle. A stream check takes 5 steps for a BIST or memory session, 9 for
+a top-up session and 22 for a re-run session.
 
 The sequencer starts a session with ``seq_sess_start`` after it has latched every
 session field that the timing engine and the datapath use (``seq_div_sel`` through

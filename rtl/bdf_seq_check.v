@@ -106,6 +106,8 @@ module bdf_seq_check #(
 
   reg  [2:0] check_step_q;
   reg  [2:0] check_sess_q;
+  reg        topup_s1;
+  reg  [1:0] stream_count_q;
 
   wire       check_last_sess = ({1'b0, check_sess_q} + 4'd1) == rf_run_sessions;
   wire       check_decide = check_run && (check_step_q == STEP_DECIDE);
@@ -304,7 +306,6 @@ module bdf_seq_check #(
   reg goldens_over_s1;
   reg [SEED_AVAIL_BITS-1:0] seeds_avail_s1;
   reg [GOLDEN_AVAIL_BITS-1:0] goldens_avail_s1;
-  reg topup_s1;
   reg rerun_s1;
   reg rx_off_s1;
   reg tx_off_s1;
@@ -453,7 +454,6 @@ module bdf_seq_check #(
   end
 
   // Multiply the words of a pattern by PACKET_CYCLES, which the pace rule keeps at 8 or less
-  reg [1:0] stream_count_q;
   reg [PERIOD_BITS-1:0] words_product_q;
   reg [3:0] packet_multiplier_q;
   wire [PERIOD_BITS-1:0] pattern_words = CHAIN_LENGTH + {{(PERIOD_BITS - 7) {1'b0}}, init_eff_s1} +

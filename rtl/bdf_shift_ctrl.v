@@ -100,8 +100,6 @@ module bdf_shift_ctrl #(
   reg  [GAP_BITS-1:0] shift_post_end_q;
   reg  [GAP_BITS-1:0] shift_init_first_q;
   reg  [GAP_BITS-1:0] shift_slice0_q;
-  reg  [GAP_BITS-1:0] shift_early0_q;
-  reg  [GAP_BITS-1:0] shift_gap_last_q;
   reg  [GAP_BITS-1:0] shift_tail_end_q;
   reg                 shift_topup_q;
   reg                 shift_rerun_q;
@@ -121,8 +119,6 @@ module bdf_shift_ctrl #(
       shift_post_end_q      <= {GAP_BITS{1'b0}};
       shift_init_first_q    <= {GAP_BITS{1'b0}};
       shift_slice0_q        <= {GAP_BITS{1'b0}};
-      shift_early0_q        <= {GAP_BITS{1'b0}};
-      shift_gap_last_q      <= {GAP_BITS{1'b0}};
       shift_tail_end_q      <= {GAP_BITS{1'b0}};
       shift_topup_q         <= 1'b0;
       shift_rerun_q         <= 1'b0;
@@ -140,8 +136,6 @@ module bdf_shift_ctrl #(
       shift_post_end_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide + shift_se_post_wide;
       shift_init_first_q <= shift_slice0_at - 8'd1 - shift_init_wide;
       shift_slice0_q <= shift_slice0_at;
-      shift_early0_q <= shift_w0_at + shift_window_wide - 8'd2;
-      shift_gap_last_q <= shift_w0_at + shift_window_wide - 8'd1;
       shift_tail_end_q <= shift_w0_at + TAIL_LENGTH;
       shift_topup_q <= (seq_mode == MODE_TOPUP);
       shift_rerun_q <= (seq_mode == MODE_RERUN);
@@ -152,9 +146,10 @@ module bdf_shift_ctrl #(
   //
   // The counters run one cycle ahead of the registered outputs, so every output is a plain
   // decode of the counter state, registered. The gap counter starts at the last slice edge
-  // of a load (two cycles after seq_sess_start for the lead-in) and runs up to the next
-  // load's first shift pulse, because the INIT edges and the last shift pulse can fall
-  // before W0.
+  // of a load (two cycles after seq_sess_start for the lead-in) and runs until slice 0 of the
+  // next load is presented, because the INIT edges and the last shift pulse can fall before
+  // W0. It keeps running while a stream wait holds slice 0, so scan enable and the capture
+  // slots keep their edges, and it stops at its top value.
   reg [2:0] shift_state_q;
   reg [2:0] shift_phase_q;
   reg [GAP_BITS-1:0] shift_gap_q;
@@ -209,18 +204,20 @@ module bdf_shift_ctrl #(
   wire shift_init_wait = shift_init_due && shift_rx_short;
 
   // Slice 0 comes at its pin-mode edge at the earliest, and two edges after the last INIT step
-  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q == shift_slice0_q);
+  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q >= shift_slice0_q);
   wire shift_slice0_short = shift_rerun_window ? shift_tx_short :
       (shift_rx_short || (shift_topup_q && !shift_init_settled_q));
   wire shift_slice0_wait = shift_at_slice0 && shift_slice0_short;
+  wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_short;
 
   // Sample seq_stop at the two points of a pattern
   wire shift_rerun_end = shift_raw_done && seq_load_last;
-  wire shift_stop_gap = ((shift_at_slice0 && !shift_rerun_window) ||
+  wire shift_init_late = shift_in_lead || (shift_gap_q >= shift_post_end_q);
+  wire shift_init_early = shift_init_wait && !shift_init_late;
+  wire shift_stop_gap = ((shift_at_slice0 && !shift_rerun_window && !shift_init_early) ||
       (shift_raw_done && !seq_load_last)) && seq_stop;
 
   // Stop at once in a stream wait that no capture pulse follows
-  wire shift_init_late = shift_in_lead || (shift_gap_q >= shift_post_end_q);
   wire shift_stop_wait = seq_abort && (shift_period_wait ||
       (shift_slice0_wait && shift_rerun_window) || (shift_init_wait && shift_init_late));
   wire shift_stop_now = shift_stop_gap || shift_stop_wait;
@@ -228,7 +225,7 @@ module bdf_shift_ctrl #(
   always @* begin
     shift_state_next = shift_state_q;
     shift_phase_next = shift_phase_q;
-    shift_gap_next   = shift_gap_q + 8'd1;
+    shift_gap_next   = (shift_gap_q == {GAP_BITS{1'b1}}) ? shift_gap_q : shift_gap_q + 8'd1;
 
     case (shift_state_q)
       SHIFT_IDLE: begin
@@ -245,11 +242,9 @@ module bdf_shift_ctrl #(
           shift_state_next = SHIFT_IDLE;
         end else if (shift_stop_load) begin
           shift_state_next = SHIFT_TAIL;
-        end else if (shift_slice0_wait) begin
-          shift_gap_next = shift_gap_q;
-        end else if (shift_gap_q == shift_gap_last_q) begin
+        end else if (shift_slice0_ready) begin
           shift_state_next = shift_rerun_window ? SHIFT_UNLOAD : SHIFT_LOAD;
-          shift_phase_next = 3'd0;
+          shift_phase_next = shift_half[2:0];
         end
       end
 
@@ -317,7 +312,6 @@ module bdf_shift_ctrl #(
   end
 
   // Decode the events of the next cycle
-  wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_wait;
   wire shift_slice0_next = (shift_slice0_ready && !shift_rerun_window && !seq_stop) ||
       (shift_raw_done && !seq_load_last && !seq_stop);
   wire shift_slice_next = shift_slice_go || shift_slice0_next;
@@ -360,8 +354,7 @@ module bdf_shift_ctrl #(
 
   wire shift_early_next = (shift_shifting && (shift_phase_q == shift_early_phase_q)) ||
       (shift_after_load && shift_early_last_en_q && (shift_gap_q == shift_early_last_q)) ||
-      (shift_load_gap && (shift_gap_q == shift_early0_q) && !shift_stop_now &&
-       !shift_slice0_wait);
+      (shift_slice0_ready && (shift_half == 4'd1) && !shift_stop_now);
 
   wire shift_capture_next = shift_capture_gap && (shift_gap_q >= shift_cap_first_q) &&
       (shift_gap_q < shift_cap_end_q);

@@ -121,7 +121,7 @@ module bdf_seq_formal (
   logic [7:0] seq_cfg_code;
   logic [2:0] seq_cfg_session;
   logic seq_evt_hs_timeout;
-  logic [1:0] seq_abort_source;
+  logic [2:0] seq_abort_source;
   logic seq_res_clear;
   logic seq_res_ran;
   logic seq_res_aborted;
@@ -168,6 +168,9 @@ module bdf_seq_formal (
   logic shift_tail_w0;
   logic shift_load_start;
   logic shift_done;
+  logic shift_cut;
+  logic seq_abort;
+  logic [13:0] seq_lead_extra;
   logic shift_topup_clear;
   logic shift_topup_inject;
   logic shift_raw_slice;
@@ -198,6 +201,13 @@ module bdf_seq_formal (
       .rf_se_pre(cfg_se_pre),
       .rf_se_post(cfg_se_post),
       .rf_timeout(24'd0),
+      .rf_ssn_source(1'b0),
+      .rf_ssn_node_en(1'b0),
+      .rf_ssn_rx_en(1'b0),
+      .rf_ssn_tx_en(1'b0),
+      .rf_ssn_packet_m1(8'd0),
+      .rf_ssn_offset(13'd0),
+      .ssn_overrun(1'b0),
       .rf_sess_mode(cfg_mode[select]),
       .rf_sess_domains(cfg_domains[select]),
       .rf_sess_fill(cfg_fill[select]),
@@ -221,6 +231,7 @@ module bdf_seq_formal (
       .shift_load_start(shift_load_start),
       .shift_raw_end(shift_raw_end),
       .shift_done(shift_done),
+      .shift_cut(shift_cut),
       .mb_done(1'b0),
       .mb_res_fail(1'b0),
       .mb_res_repaired(1'b0),
@@ -246,10 +257,13 @@ module bdf_seq_formal (
       .seq_res_aborted(seq_res_aborted),
       .seq_res_mem_fail(),
       .seq_res_mem_repaired(),
+      .seq_run_start(),
       .seq_sess_start(seq_sess_start),
       .seq_mb_start(),
       .seq_mb_abort(),
       .seq_stop(seq_stop),
+      .seq_abort(seq_abort),
+      .seq_lead_extra(seq_lead_extra),
       .seq_scan_on(seq_scan_on),
       .seq_gates_open(seq_gates_open),
       .seq_tp_load(seq_tp_load),
@@ -299,8 +313,15 @@ module bdf_seq_formal (
       .seq_mode(seq_mode),
       .seq_init(seq_init),
       .mb_active(1'b0),
+      .seq_abort(seq_abort),
+      .seq_lead_extra(seq_lead_extra),
+      .ssn_stream(1'b0),
+      .ssn_rx_ok(1'b0),
+      .ssn_tx_ok(1'b0),
       .cut_se(cut_se),
       .chan_strobe(chan_strobe),
+      .shift_rx_take(),
+      .shift_tx_push(),
       .shift_pulse_early(shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot(shift_capture_slot),
@@ -312,6 +333,7 @@ module bdf_seq_formal (
       .shift_tail_w0(shift_tail_w0),
       .shift_load_start(shift_load_start),
       .shift_done(shift_done),
+      .shift_cut(shift_cut),
       .shift_topup_clear(shift_topup_clear),
       .shift_topup_inject(shift_topup_inject),
       .shift_raw_slice(shift_raw_slice),

@@ -231,6 +231,8 @@ class StreamBench:
                 self.note("res_ran", self.read(seq.seq_session))
             if self.read(seq.seq_res_aborted):
                 self.note("res_aborted", self.read(seq.seq_session))
+            if self.read(seq.check_passed_q) and not self.edges("check_passed"):
+                self.note("check_passed", edge)
             if self.read(seq.abort_pending_q) and not self.edges("abort_pending"):
                 self.note("abort_pending", edge)
             for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]:

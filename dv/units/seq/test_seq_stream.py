@@ -112,7 +112,7 @@ def capture_pulses(bench, w0, cfg, sess):
 
 WAIT_CONFIG = StreamConfig(
     sessions=[Session(mode=1, patterns=3, init=16), Session(mode=0, patterns=7, checkpoint=2),
-              Session(mode=2, diag_session=1, diag_interval=1), Session(mode=1, patterns=2)],
+              Session(mode=2, diag_session=1, diag_interval=1), Session(mode=1, patterns=4, init=3)],
     div_sel=1, packet_m1=0)
 
 
@@ -213,6 +213,18 @@ async def stream_aborts(dut):
         assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
             f"domain {domain} lost capture pulses: {pulses}"
     assert bench.edges("res_aborted") == [0] and bench.edges("shift_cut")
+
+    # INIT wait that lasts past slice 0's own edge, with SE_POST longer than half a period
+    progress("abort during an INIT wait that lasts past the slice 0 edge")
+    late = StreamConfig(sessions=[Session(mode=1, patterns=3, init=3)], div_sel=0, packet_m1=0,
+                        se_post=5)
+    words = (3 + length) + 1
+    bench = await run_abort(dut, late, supply=starve_after(words),
+                            abort_at=abort_when(lambda b: bool(b.edges("shift_init_wait"))))
+    w0 = bench.edges("shift_window_w0")[-1]
+    end = w0 + late.se_pre + late.session(0).slots(params) + late.se_post
+    assert exit_stop(bench) == end + 2, f"stop at {exit_stop(bench)}, expected {end + 2}"
+    assert bench.edges("res_aborted") == [0]
 
     # Raw-unload wait: the transmit FIFO never frees an entry
     progress("abort during a raw-unload wait")
@@ -322,8 +334,12 @@ async def check_code_of(dut, cfg):
         return bench, (bench.edges("cfg_code")[0], bench.edges("cfg_session")[0])
     assert bench.edges("gates_closed"), "run neither failed the check nor entered test mode"
     if cfg.stream:
-        expected = bench.edges("start")[0] + 64 * (bench.params.num_sessions + 1)
+        start = bench.edges("start")[0]
+        expected = start + 64 * (bench.params.num_sessions + 1)
         assert bench.edges("gates_closed")[0] == expected, "stream run missed its entry edge"
+        steps = sum({0: 5, 1: 9, 2: 22, 3: 5}[sess.mode] for sess in cfg.sessions)
+        assert bench.edges("check_passed") == [start + steps + 1], \
+            f"check passed at {bench.edges('check_passed')}, {steps} steps after {start}"
     return bench, (0, 0)
 
 
