@@ -2335,7 +2335,7 @@ wait for the transmit FIFO. A wait moves every later edge of the run, which is w
 top-up session after a re-run session with ``PC`` > ``DIV`` is refused.
 
 The configuration check of a stream run takes 5 cycles for each BIST or memory session,
-9 for each top-up session and 22 for each re-run session, so it always ends long before
+9 for each top-up session and 23 for each re-run session, so it always ends long before
 ``T0``.
 
 The bandwidth rule below lets a tester meet every word in time. Let ``T_k`` be the edge at

@@ -100,17 +100,19 @@ that cycle:
   slice index and, at ``DIV`` = 2, the pulse decided in the same cycle all wait, so the
   shift pulse stays ``H`` after its slice edge and the period stretches.
 * A raw unload holds its phase counter in the same way on ``ssn_tx_ok``.
-* INIT steps are counted. A step is due once the gap counter has reached the first INIT
-  edge and fewer than ``INIT_eff`` steps are done, so without a wait the count follows the
-  gap counter exactly as in pin mode, and after a wait the remaining steps follow one per
+* INIT steps are decoded from the gap counter minus a lag register, which counts the
+  cycles in which an INIT step waited in the current window. The lag is zero in pin mode,
+  so the decode is the pin-mode one, and after a wait the remaining steps follow one per
   cycle. The ring holds while a step waits.
-* Slice 0 is due from its pin-mode gap value on and is decided when its word is there and
-  the cycle after the last INIT step has passed. The engine then enters ``SHIFT_LOAD`` (or
-  ``SHIFT_UNLOAD``) at phase ``H``, so the following periods keep their phases.
+* Slice 0 is due from its pin-mode gap value plus the lag on, so it keeps its distance
+  from the last INIT step, and is decided when its own word is there. The engine then
+  enters ``SHIFT_LOAD`` (or ``SHIFT_UNLOAD``) at phase ``H``, so the following periods
+  keep their phases.
 
 The gap counter never waits in a window. Scan enable, the capture slots, ``W0`` and the
 INIT due edges are decoded from it, so they keep their pin-mode edges whatever the
-stream does. It stops at its top value, which lies past every decoded gap value.
+stream does. In stream mode it stops at its top value, which lies past every decoded gap
+value, and the lag stops with it.
 
 The lead-in of a streamed top-up session starts with ``seq_lead_extra`` cycles (32
 packets) in which the gap counter stays at zero, so the lead-in and all later edges of the
@@ -136,7 +138,7 @@ requires ``PACKET_CYCLES`` <= ``DIV``, which bounds the factor to 8, and then fo
 product in four shift-and-add steps, most significant multiplier bit first. The packet
 size in bits, ``PACKET_CYCLES`` * ``SSN_WIDTH``, is a product with a constant and is
 registered every cycle. A stream check takes 5 steps for a BIST or memory session, 9 for
-a top-up session and 22 for a re-run session.
+a top-up session and 23 for a re-run session.
 
 The sequencer starts a session with ``seq_sess_start`` after it has latched every
 session field that the timing engine and the datapath use (``seq_div_sel`` through

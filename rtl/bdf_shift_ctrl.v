@@ -99,6 +99,7 @@ module bdf_shift_ctrl #(
   reg  [GAP_BITS-1:0] shift_cap_end_q;
   reg  [GAP_BITS-1:0] shift_post_end_q;
   reg  [GAP_BITS-1:0] shift_init_first_q;
+  reg  [GAP_BITS-1:0] shift_init_last_q;
   reg  [GAP_BITS-1:0] shift_slice0_q;
   reg  [GAP_BITS-1:0] shift_tail_end_q;
   reg                 shift_topup_q;
@@ -118,6 +119,7 @@ module bdf_shift_ctrl #(
       shift_cap_end_q       <= {GAP_BITS{1'b0}};
       shift_post_end_q      <= {GAP_BITS{1'b0}};
       shift_init_first_q    <= {GAP_BITS{1'b0}};
+      shift_init_last_q     <= {GAP_BITS{1'b0}};
       shift_slice0_q        <= {GAP_BITS{1'b0}};
       shift_tail_end_q      <= {GAP_BITS{1'b0}};
       shift_topup_q         <= 1'b0;
@@ -135,6 +137,7 @@ module bdf_shift_ctrl #(
       shift_cap_end_q <= shift_cap_first + shift_nslot_wide;
       shift_post_end_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide + shift_se_post_wide;
       shift_init_first_q <= shift_slice0_at - 8'd1 - shift_init_wide;
+      shift_init_last_q <= shift_slice0_at - 8'd2;
       shift_slice0_q <= shift_slice0_at;
       shift_tail_end_q <= shift_w0_at + TAIL_LENGTH;
       shift_topup_q <= (seq_mode == MODE_TOPUP);
@@ -155,12 +158,14 @@ module bdf_shift_ctrl #(
   reg [GAP_BITS-1:0] shift_gap_q;
   reg [RAW_BITS-1:0] shift_raw_count_q;
   reg [13:0] shift_lead_extra_q;
-  reg [6:0] shift_init_count_q;
-  reg shift_init_settled_q;
+  reg [GAP_BITS-1:0] shift_init_lag_q;
 
   reg [2:0] shift_state_next;
   reg [2:0] shift_phase_next;
   reg [GAP_BITS-1:0] shift_gap_next;
+
+  // Stop the gap counter at its top value, which only a stream wait reaches
+  wire shift_gap_top = ssn_stream && (shift_gap_q == {GAP_BITS{1'b1}});
 
   wire shift_in_load = (shift_state_q == SHIFT_LOAD);
   wire shift_in_window = (shift_state_q == SHIFT_WINDOW);
@@ -194,19 +199,21 @@ module bdf_shift_ctrl #(
   wire shift_unload_go = shift_unload_phase && !shift_raw_wait;
   wire shift_load_end = shift_slice_go && (shift_slice_index == SLICE_BEFORE_LAST);
 
-  // Step INIT in order, each step no earlier than its pin-mode edge
+  // Step INIT in order, each step no earlier than its pin-mode edge and later by the cycles
+  // that the steps before it waited
   wire shift_stop_load = shift_in_window && (shift_gap_q == 8'd0) && seq_stop;
   wire shift_capture_gap = shift_in_window && !shift_stop_load;
   wire shift_load_gap = shift_in_lead || shift_capture_gap;
   wire shift_tail_gap = shift_in_tail || shift_stop_load;
-  wire shift_init_due = shift_topup_q && shift_load_gap && (shift_gap_q >= shift_init_first_q) &&
-      (shift_init_count_q < seq_init);
+  wire [GAP_BITS-1:0] shift_init_gap = shift_gap_q - shift_init_lag_q;
+  wire shift_init_due = shift_topup_q && shift_load_gap && (shift_init_gap >= shift_init_first_q) &&
+      (shift_init_gap <= shift_init_last_q);
   wire shift_init_wait = shift_init_due && shift_rx_short;
 
-  // Slice 0 comes at its pin-mode edge at the earliest, and two edges after the last INIT step
-  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q >= shift_slice0_q);
-  wire shift_slice0_short = shift_rerun_window ? shift_tx_short :
-      (shift_rx_short || (shift_topup_q && !shift_init_settled_q));
+  // Slice 0 comes at its pin-mode edge at the earliest, and as long after the last INIT step
+  // as in pin mode
+  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_init_gap >= shift_slice0_q);
+  wire shift_slice0_short = shift_rerun_window ? shift_tx_short : shift_rx_short;
   wire shift_slice0_wait = shift_at_slice0 && shift_slice0_short;
   wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_short;
 
@@ -225,7 +232,7 @@ module bdf_shift_ctrl #(
   always @* begin
     shift_state_next = shift_state_q;
     shift_phase_next = shift_phase_q;
-    shift_gap_next   = (shift_gap_q == {GAP_BITS{1'b1}}) ? shift_gap_q : shift_gap_q + 8'd1;
+    shift_gap_next   = shift_gap_top ? shift_gap_q : shift_gap_q + 8'd1;
 
     case (shift_state_q)
       SHIFT_IDLE: begin
@@ -316,20 +323,16 @@ module bdf_shift_ctrl #(
       (shift_raw_done && !seq_load_last && !seq_stop);
   wire shift_slice_next = shift_slice_go || shift_slice0_next;
   wire shift_init_next = shift_init_due && !shift_rx_short && !shift_stop_now;
-  wire shift_init_first = shift_init_count_q == 7'd0;
+  wire shift_init_first = shift_init_gap == shift_init_first_q;
 
-  // Count the INIT steps of a window, and note the cycle after the last one
+  // Count the cycles that the INIT steps of a window have waited
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_init_count_q   <= 7'd0;
-      shift_init_settled_q <= 1'b0;
-    end else begin
-      shift_init_settled_q <= (shift_init_count_q == seq_init);
-      if (!shift_in_lead && !shift_in_window) begin
-        shift_init_count_q <= 7'd0;
-      end else if (shift_init_next) begin
-        shift_init_count_q <= shift_init_count_q + 7'd1;
-      end
+      shift_init_lag_q <= {GAP_BITS{1'b0}};
+    end else if (!shift_in_lead && !shift_in_window) begin
+      shift_init_lag_q <= {GAP_BITS{1'b0}};
+    end else if (shift_init_wait && !shift_gap_top) begin
+      shift_init_lag_q <= shift_init_lag_q + 8'd1;
     end
   end
 

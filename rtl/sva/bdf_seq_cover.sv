@@ -18,7 +18,9 @@ module bdf_seq_cover (
     input wire        rerun_latch,
     input wire [23:0] rerun_first_pattern,
     input wire [23:0] rerun_reseed_left,
-    input wire [23:0] rf_sess_reseed
+    input wire [23:0] rf_sess_reseed,
+    input wire        stream_q,
+    input wire        check_passed_q
 );
 
   `include "bdf_defs.vh"
@@ -87,6 +89,19 @@ module bdf_seq_cover (
   cover_cfg_backgrounds :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_BACKGROUNDS));
 
+  cover_cfg_stream_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_TIMEOUT));
+  cover_cfg_stream_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_OVERRUN));
+  cover_cfg_stream_field :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_FIELD));
+  cover_cfg_stream_rx_off :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_RX_OFF));
+  cover_cfg_stream_tx_off :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_TX_OFF));
+  cover_cfg_stream_bandwidth :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_BANDWIDTH));
+
   // Abort arrival by sequencer state
   cover_abort_in_check :
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && (state_q == SEQ_CHECK));
@@ -100,6 +115,9 @@ module bdf_seq_cover (
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && (state_q == SEQ_DRAIN));
   cover_abort_in_fast_forward :
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && seq_ff_step);
+  cover_abort_in_entry_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && (state_q == SEQ_CHECK) && stream_q && check_passed_q);
   cover_abort_in_exit_ignored :
   cover property (@(posedge clk) disable iff (!rst_n) rf_abort && in_exit);
 
@@ -110,6 +128,9 @@ module bdf_seq_cover (
   cover_abort_by_timeout :
   cover property (@(posedge clk) disable iff (!rst_n)
       abort_request && (abort_request_source == RM_ABORT_SRC_TIMEOUT));
+  cover_abort_by_stream_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && (abort_request_source == RM_ABORT_SRC_STREAM) && in_session);
   cover_tap_reset_mid_session :
   cover property (@(posedge clk) disable iff (!rst_n)
       abort_request && (abort_request_source == RM_ABORT_SRC_TAP_RESET) && in_session);

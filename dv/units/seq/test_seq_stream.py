@@ -237,6 +237,12 @@ async def stream_aborts(dut):
     assert exit_stop(bench) == pending + 3, f"stop at {exit_stop(bench)}, pending at {pending}"
     assert bench.edges("res_aborted") == [0]
 
+    # Abort while a passed run waits for its entry edge
+    progress("abort while waiting for the entry edge")
+    bench = await run_abort(dut, cfg, abort_at=lambda b, c: c == 100)
+    assert bench.edges("check_passed") and not bench.edges("gates_closed")
+    assert bench.edges("abort_source") == [1] and not bench.edges("sess_start")
+
     # Timeout and stream error during a load wait
     progress("timeout during a load wait")
     timed = StreamConfig(sessions=[Session(mode=1, patterns=3, init=16)], div_sel=1,
@@ -337,8 +343,8 @@ async def check_code_of(dut, cfg):
         start = bench.edges("start")[0]
         expected = start + 64 * (bench.params.num_sessions + 1)
         assert bench.edges("gates_closed")[0] == expected, "stream run missed its entry edge"
-        steps = sum({0: 5, 1: 9, 2: 22, 3: 5}[sess.mode] for sess in cfg.sessions)
-        assert bench.edges("check_passed") == [start + steps + 1], \
+        steps = sum({0: 5, 1: 9, 2: 23, 3: 5}[sess.mode] for sess in cfg.sessions)
+        assert bench.edges("check_passed") == [start + steps], \
             f"check passed at {bench.edges('check_passed')}, {steps} steps after {start}"
     return bench, (0, 0)
 
