@@ -74,7 +74,7 @@ module bdf_shift_ctrl #(
     endcase
   end
 
-  wire [         3:0] shift_half = {1'b0, shift_div[3:1]};
+  wire [3:0] shift_half = {1'b0, shift_div[3:1]};
   wire [GAP_BITS-1:0] shift_div_wide = {{(GAP_BITS - 4) {1'b0}}, shift_div};
   wire [GAP_BITS-1:0] shift_half_wide = {{(GAP_BITS - 4) {1'b0}}, shift_half};
   wire [GAP_BITS-1:0] shift_window_wide = {1'b0, seq_window};
@@ -85,25 +85,27 @@ module bdf_shift_ctrl #(
   wire [GAP_BITS-1:0] shift_w0_at = shift_div_wide + shift_half_wide;
   wire [GAP_BITS-1:0] shift_cap_first = shift_w0_at + shift_se_pre_wide - 8'd2;
   wire [GAP_BITS-1:0] shift_slice0_at = shift_div_wide + shift_window_wide - 8'd1;
+  wire [GAP_BITS-1:0] shift_post_end_at = shift_w0_at + shift_se_pre_wide + shift_nslot_wide +
+      shift_se_post_wide;
 
   // Register the event positions of the session
-  reg  [         2:0] shift_div_last_q;
-  reg  [         2:0] shift_early_phase_q;
-  reg  [         2:0] shift_slice_phase_q;
-  reg                 shift_early_last_en_q;
-  reg  [GAP_BITS-1:0] shift_early_last_q;
-  reg  [GAP_BITS-1:0] shift_w0_strobe_q;
-  reg  [GAP_BITS-1:0] shift_se_fall_q;
-  reg  [GAP_BITS-1:0] shift_se_rise_q;
-  reg  [GAP_BITS-1:0] shift_cap_first_q;
-  reg  [GAP_BITS-1:0] shift_cap_end_q;
-  reg  [GAP_BITS-1:0] shift_post_end_q;
-  reg  [GAP_BITS-1:0] shift_init_first_q;
-  reg  [GAP_BITS-1:0] shift_init_last_q;
-  reg  [GAP_BITS-1:0] shift_slice0_q;
-  reg  [GAP_BITS-1:0] shift_tail_end_q;
-  reg                 shift_topup_q;
-  reg                 shift_rerun_q;
+  reg [2:0] shift_div_last_q;
+  reg [2:0] shift_early_phase_q;
+  reg [2:0] shift_slice_phase_q;
+  reg shift_early_last_en_q;
+  reg [GAP_BITS-1:0] shift_early_last_q;
+  reg [GAP_BITS-1:0] shift_w0_strobe_q;
+  reg [GAP_BITS-1:0] shift_se_fall_q;
+  reg [GAP_BITS-1:0] shift_se_rise_q;
+  reg [GAP_BITS-1:0] shift_cap_first_q;
+  reg [GAP_BITS-1:0] shift_cap_end_q;
+  reg [GAP_BITS-1:0] shift_post_end_q;
+  reg [GAP_BITS-1:0] shift_init_first_q;
+  reg [GAP_BITS-1:0] shift_init_last_q;
+  reg [GAP_BITS-1:0] shift_slice0_q;
+  reg [GAP_BITS-1:0] shift_tail_end_q;
+  reg shift_topup_q;
+  reg shift_rerun_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,23 +127,23 @@ module bdf_shift_ctrl #(
       shift_topup_q         <= 1'b0;
       shift_rerun_q         <= 1'b0;
     end else begin
-      shift_div_last_q <= shift_div[2:0] - 3'd1;
-      shift_early_phase_q <= shift_div[2:0] - 3'd2;
-      shift_slice_phase_q <= shift_half[2:0] - 3'd1;
+      shift_div_last_q      <= shift_div[2:0] - 3'd1;
+      shift_early_phase_q   <= shift_div[2:0] - 3'd2;
+      shift_slice_phase_q   <= shift_half[2:0] - 3'd1;
       shift_early_last_en_q <= (shift_half > 4'd1);
-      shift_early_last_q <= shift_half_wide - 8'd2;
-      shift_w0_strobe_q <= shift_w0_at - 8'd1;
-      shift_se_fall_q <= shift_w0_at;
-      shift_se_rise_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
-      shift_cap_first_q <= shift_cap_first;
-      shift_cap_end_q <= shift_cap_first + shift_nslot_wide;
-      shift_post_end_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide + shift_se_post_wide;
-      shift_init_first_q <= shift_slice0_at - 8'd1 - shift_init_wide;
-      shift_init_last_q <= shift_slice0_at - 8'd2;
-      shift_slice0_q <= shift_slice0_at;
-      shift_tail_end_q <= shift_w0_at + TAIL_LENGTH;
-      shift_topup_q <= (seq_mode == MODE_TOPUP);
-      shift_rerun_q <= (seq_mode == MODE_RERUN);
+      shift_early_last_q    <= shift_half_wide - 8'd2;
+      shift_w0_strobe_q     <= shift_w0_at - 8'd1;
+      shift_se_fall_q       <= shift_w0_at;
+      shift_se_rise_q       <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
+      shift_cap_first_q     <= shift_cap_first;
+      shift_cap_end_q       <= shift_cap_first + shift_nslot_wide;
+      shift_post_end_q      <= shift_post_end_at;
+      shift_init_first_q    <= shift_slice0_at - 8'd1 - shift_init_wide;
+      shift_init_last_q     <= shift_slice0_at - 8'd2;
+      shift_slice0_q        <= shift_slice0_at;
+      shift_tail_end_q      <= shift_w0_at + TAIL_LENGTH;
+      shift_topup_q         <= (seq_mode == MODE_TOPUP);
+      shift_rerun_q         <= (seq_mode == MODE_RERUN);
     end
   end
 

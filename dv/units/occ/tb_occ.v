@@ -54,6 +54,11 @@ module tb_occ #(
   wire shift_raw_first;
   wire shift_raw_end;
 
+  // Stream strobes, idle in pin mode
+  wire shift_rx_take;
+  wire shift_tx_push;
+  wire shift_cut;
+
   bdf_shift_ctrl #(
       .NUM_DOMAINS  (NUM_DOMAINS),
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
@@ -61,6 +66,11 @@ module tb_occ #(
       .clk                (tb_clk),
       .rst_n              (rst_n),
       .mb_active          (1'b0),
+      .seq_abort          (1'b0),
+      .seq_lead_extra     (14'd0),
+      .ssn_stream         (1'b0),
+      .ssn_rx_ok          (1'b0),
+      .ssn_tx_ok          (1'b0),
       .seq_sess_start     (seq_sess_start),
       .seq_stop           (seq_stop),
       .seq_load_last      (1'b0),
@@ -75,6 +85,8 @@ module tb_occ #(
       .seq_init           (seq_init),
       .cut_se             (cut_se),
       .chan_strobe        (chan_strobe),
+      .shift_rx_take      (shift_rx_take),
+      .shift_tx_push      (shift_tx_push),
       .shift_pulse_early  (shift_pulse_early),
       .shift_capture_valid(shift_capture_valid),
       .shift_capture_slot (shift_capture_slot),
@@ -86,6 +98,7 @@ module tb_occ #(
       .shift_tail_w0      (shift_tail_w0),
       .shift_load_start   (shift_load_start),
       .shift_done         (shift_done),
+      .shift_cut          (shift_cut),
       .shift_topup_clear  (shift_topup_clear),
       .shift_topup_inject (shift_topup_inject),
       .shift_raw_slice    (shift_raw_slice),
@@ -140,7 +153,17 @@ module tb_occ #(
       .shift_topup_inject (shift_topup_inject),
       .shift_raw_slice    (shift_raw_slice),
       .shift_raw_first    (shift_raw_first),
-      .shift_raw_end      (shift_raw_end)
+      .shift_raw_end      (shift_raw_end),
+      .seq_abort          (1'b0),
+      .ssn_stream         (1'b0),
+      .ssn_rx_ok          (1'b0),
+      .ssn_tx_ok          (1'b0),
+      .shift_rx_take      (shift_rx_take),
+      .shift_tx_push      (shift_tx_push),
+      .shift_cut          (shift_cut),
+      .shift_load_wait    (u_shift_ctrl.shift_load_wait),
+      .shift_init_wait    (u_shift_ctrl.shift_init_wait),
+      .shift_raw_wait     (u_shift_ctrl.shift_raw_wait)
   );
 
   bdf_occ_checker #(
