@@ -112,7 +112,7 @@ def capture_pulses(bench, w0, cfg, sess):
 
 WAIT_CONFIG = StreamConfig(
     sessions=[Session(mode=1, patterns=3, init=16), Session(mode=0, patterns=7, checkpoint=2),
-              Session(mode=2, diag_session=1, diag_interval=1), Session(mode=1, patterns=2)],
+              Session(mode=2, diag_session=1, diag_interval=1), Session(mode=1, patterns=4, init=3)],
     div_sel=1, packet_m1=0)
 
 
@@ -214,6 +214,18 @@ async def stream_aborts(dut):
             f"domain {domain} lost capture pulses: {pulses}"
     assert bench.edges("res_aborted") == [0] and bench.edges("shift_cut")
 
+    # INIT wait that lasts past slice 0's own edge, with SE_POST longer than half a period
+    progress("abort during an INIT wait that lasts past the slice 0 edge")
+    late = StreamConfig(sessions=[Session(mode=1, patterns=3, init=3)], div_sel=0, packet_m1=0,
+                        se_post=5)
+    words = (3 + length) + 1
+    bench = await run_abort(dut, late, supply=starve_after(words),
+                            abort_at=abort_when(lambda b: bool(b.edges("shift_init_wait"))))
+    w0 = bench.edges("shift_window_w0")[-1]
+    end = w0 + late.se_pre + late.session(0).slots(params) + late.se_post
+    assert exit_stop(bench) == end + 2, f"stop at {exit_stop(bench)}, expected {end + 2}"
+    assert bench.edges("res_aborted") == [0]
+
     # Raw-unload wait: the transmit FIFO never frees an entry
     progress("abort during a raw-unload wait")
     rerun = StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=2)],
@@ -224,6 +236,12 @@ async def stream_aborts(dut):
     assert len(bench.edges("shift_tx_push")) == 8
     assert exit_stop(bench) == pending + 3, f"stop at {exit_stop(bench)}, pending at {pending}"
     assert bench.edges("res_aborted") == [0]
+
+    # Abort while a passed run waits for its entry edge
+    progress("abort while waiting for the entry edge")
+    bench = await run_abort(dut, cfg, abort_at=lambda b, c: c == 100)
+    assert bench.edges("check_passed") and not bench.edges("gates_closed")
+    assert bench.edges("abort_source") == [1] and not bench.edges("sess_start")
 
     # Timeout and stream error during a load wait
     progress("timeout during a load wait")
@@ -280,6 +298,11 @@ CHECK_CASES = [
      (24, 0)),
     ("INIT over 16", with_session(base_check_config(div_sel=2, packet_m1=0), 0, init=17),
      (24, 0)),
+    ("INIT of 16", with_session(base_check_config(div_sel=2, packet_m1=0), 0, init=16), (0, 0)),
+    ("packets that just fit the pattern period",
+     with_session(base_check_config(packet_m1=1), 0, init=12), (0, 0)),
+    ("one packet over the pattern period",
+     with_session(base_check_config(packet_m1=1), 0, init=13), (24, 0)),
     ("top-up after a slow re-run",
      StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=1),
                             Session(mode=1, patterns=1, init=4)], div_sel=0, packet_m1=3),
@@ -322,8 +345,12 @@ async def check_code_of(dut, cfg):
         return bench, (bench.edges("cfg_code")[0], bench.edges("cfg_session")[0])
     assert bench.edges("gates_closed"), "run neither failed the check nor entered test mode"
     if cfg.stream:
-        expected = bench.edges("start")[0] + 64 * (bench.params.num_sessions + 1)
+        start = bench.edges("start")[0]
+        expected = start + 64 * (bench.params.num_sessions + 1)
         assert bench.edges("gates_closed")[0] == expected, "stream run missed its entry edge"
+        steps = sum({0: 5, 1: 9, 2: 23, 3: 5}[sess.mode] for sess in cfg.sessions)
+        assert bench.edges("check_passed") == [start + steps], \
+            f"check passed at {bench.edges('check_passed')}, {steps} steps after {start}"
     return bench, (0, 0)
 
 
