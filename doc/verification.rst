@@ -454,11 +454,12 @@ figure.
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in four bound checkers.
+The cover points are ``cover property`` statements in five bound checkers.
 ``bdf_seq_cover`` is bound to ``bdf_seq`` in the top level and in the sequencer bench, and
 ``bdf_top_cover`` to ``bdf_lbist_top``. ``bdf_mbist_cover`` is bound to ``bdf_mbist_ctrl``
 and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the top level and in the
-two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``). A collar point counts the
+two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``). ``bdf_ssn_cover`` is bound to
+``bdf_ssn`` (``rtl/sva/bdf_ssn_bind.sv``). A collar point counts the
 hits of every collar instance together. The points are judged over every run together, and
 ``dv/cover/cover_points`` lists the names that must be hit at least once. A listed
 point that is missing from the data, a point with no hits and a point that is not listed
@@ -496,6 +497,8 @@ the list.
      - each status from 1 to 5 reached
    * - allocation rule
      - a row must-repair, a column must-repair, a full pending table, a pending entry resolved at PASS_END to a spare row and to spare columns, and an overflow in a pass and in the resolution
+   * - streaming scan
+     - a node coming into step, an overrun, a receive word and a transmit word in two cycles in a row with packets of one cycle, a full receive FIFO and a full transmit FIFO, an emptying of each FIFO run to its end, a receive word dropped by an emptying, and an emptying start that waits for the previous answer to fall
 
 Results
 -------
@@ -720,6 +723,15 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        a spare already covers is never given another spare.
      - ``abc pdr``
      - unbounded
+   * - ``async_fifo``
+     - ``bdf_async_fifo``; 4 entries of 2 bits, both clocks free
+     - Every accepted word comes out once, in order and with its data, unless an emptying
+       removes it. No word is presented or counted that the FIFO does not hold, and no
+       word is accepted into a full FIFO. An emptying removes exactly the words accepted
+       before the write side saw the request, so no word from before it appears after it
+       and no word accepted after the write side saw the request low is lost.
+     - ``abc pdr``, multiclock
+     - unbounded
 
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
@@ -809,8 +821,12 @@ of 300 s on two jobs beside a layout run, so its limit is 600 s.
 ``dv/formal/run.py --faults -j 1`` caught F01 to F10 and F13 in 2 min 48 s before the
 bridge fixes, and ``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four
 bridge faults in 1 s, 7 s, 2 s and 1 s after the partial-reset fix, and
-``dv/formal/run.py --faults F15`` caught F15 in 1 s. The whole ``make formal-faults`` has
-not been run since.
+``dv/formal/run.py --faults F15`` caught F15 in 1 s. ``dv/formal/run.py --faults -j 1
+async_fifo`` caught F18 to F23 in 2 s to 14 s each. Most of them fail one of the guiding
+invariants of the wrapper first. With those invariants removed from a copy of the
+wrapper, every one of the six still failed a property of the table above (held words
+above 4, a head word while emptying, or a count above the held words) within 25 s. The
+whole ``make formal-faults`` has not been run since.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
@@ -907,11 +923,43 @@ Each property is also a concurrent assertion in a bound checker of
    * - ``bira``
      - ``bdf_mbist_collar_checker``: no spare allocated twice, no covered row or column
        allocated again, on every collar of every build
+   * - ``async_fifo``
+     - ``bdf_async_fifo_checker``: ``fifo_head_held``, ``fifo_head_data``,
+       ``fifo_no_overfill``, ``fifo_count_held``, ``fifo_free_held``,
+       ``fifo_emptying_empty``, with a queue of every accepted word in place of the
+       tracked word, on both FIFOs of ``bdf_ssn``
 
 The checker numbers the requests as the ``tck`` half raises them, in place of the
 wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
 no proof covers: a golden prefetch only two cycles after the lead-in's ``W0`` or after a
 ``W0`` whose window starts an interval, and never in two cycles in a row.
+
+Asynchronous FIFO proof
+-----------------------
+
+``async_fifo`` proves ``bdf_async_fifo`` at ``WIDTH`` 2 and ``DEPTH_LOG2`` 2 with
+``abc pdr`` and ``multiclock on``, so the result is unbounded. Both clocks are free
+inputs and no fairness is assumed, because every property is a safety property. Each
+side is held in reset until its first edge and stays out of reset afterwards. The write
+data, ``wr_valid``, ``rd_empty_start`` and the wish to take are free in every cycle, and
+the wrapper takes only while ``rd_valid`` is high, as the interface requires.
+
+The wrapper numbers the accepted words on the write side (``wr_valid`` high, ``wr_full``
+and ``wr_emptying`` low) and notes that number while ``wr_emptying`` is high. The read
+side follows the number of the head word, which moves with each take and is set to the
+noted number while ``rd_emptying`` is high. One accepted word, chosen by the solver, is
+tracked with its number and data, and it is checked to be the head word when its number
+comes up, unless it was accepted before an emptying. Because the solver chooses the word
+and all data, a lost, repeated or reordered word fails the check. The pointer
+synchronizers are modelled as plain two-flop delays, so the proof does not cover
+metastability. Binary pointers still fail it (F18), because the read side decodes gray
+code.
+
+The wrapper also asserts a few invariants that guide ``abc pdr``: each pointer equals
+the word number of its side, each gray register encodes its pointer, and the pointer held
+in each synchronizer stage lies between the pointer it copies and the older stage. With
+them the proof takes under 3 minutes on a loaded machine, against about 8 minutes
+without them.
 
 Signals the proofs depend on
 ----------------------------
@@ -937,6 +985,11 @@ change to them must be carried into the wrappers and the bind file:
      - ``bdf_jtag_bridge_tck``: ``bridge_start``, ``bridge_req_q``, ``u_ack_sync``;
        ``bdf_jtag_bridge_clk``: ``u_req_sync``, ``bridge_state_q``, ``bridge_ack_q``;
        ``bdf_sync``: ``sync_meta_q``, ``sync_data_q``
+   * - ``async_fifo``
+     - ``bdf_async_fifo``: ``wr_ptr_q``, ``rd_ptr_q``, ``wr_gray_q``, ``rd_gray_q``,
+       ``u_wr_ptr_sync``, ``u_rd_ptr_sync``; the bound checkers also use
+       ``rd_head_ptr_q``, ``rd_request_q``, ``rd_copy``, ``rd_restart_q`` and
+       ``bdf_ssn_node``: ``out_here``, ``node_packet_next``
 
 Deliberate faults
 -----------------
@@ -1016,6 +1069,33 @@ for any of them.
      - ``regfile_answer``
      - ``bdf_regfile_golden`` never reports a golden write as done
      - FAIL, bridge request unanswered after 8 edges
+   * - F18
+     - ``async_fifo``
+     - ``bdf_async_fifo`` sends the binary write pointer through the synchronizer
+       instead of the gray one
+     - FAIL, synchronized write pointer ahead of its newer stage
+   * - F19
+     - ``async_fifo``
+     - ``bdf_async_fifo`` takes the answer from the first synchronizer stage, so the read
+       side copies a write pointer that is one stage late
+     - FAIL, read pointer differs from the head word number after the emptying
+   * - F20
+     - ``async_fifo``
+     - ``bdf_async_fifo`` never copies the write pointer into the read pointer on an
+       emptying
+     - FAIL, read pointer differs from the head word number after the emptying
+   * - F21
+     - ``async_fifo``
+     - ``bdf_async_fifo`` writes offered words while the write side sees the request
+     - FAIL, write pointer ahead of the accepted words
+   * - F22
+     - ``async_fifo``
+     - ``bdf_async_fifo`` never reports full
+     - FAIL, write pointer more than 4 entries ahead of the read pointer it has received
+   * - F23
+     - ``async_fifo``
+     - ``bdf_async_fifo`` raises a new request while the previous answer is still high
+     - FAIL, head word presented while the read side is emptying
 
 Known issues
 ------------

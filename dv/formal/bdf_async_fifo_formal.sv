@@ -15,7 +15,7 @@ module bdf_async_fifo_formal (
   localparam integer WIDTH = 2;
   localparam integer DEPTH_LOG2 = 2;
   localparam integer DEPTH = 1 << DEPTH_LOG2;
-  localparam integer COUNT_WIDTH = DEPTH_LOG2 + 3;
+  localparam integer COUNT_WIDTH = DEPTH_LOG2 + 2;
 
   // Hold each side in reset until its first edge, then keep it out of reset
   logic wr_started_q = 1'b0;
@@ -132,6 +132,29 @@ module bdf_async_fifo_formal (
     end
   end
 
+  // Pointer distances through the synchronizers
+  localparam integer PTR_WIDTH = DEPTH_LOG2 + 1;
+
+  function automatic [PTR_WIDTH-1:0] gray(input [PTR_WIDTH-1:0] value);
+    gray = value ^ (value >> 1);
+  endfunction
+
+  function automatic [PTR_WIDTH-1:0] binary(input [PTR_WIDTH-1:0] value);
+    binary[PTR_WIDTH-1] = value[PTR_WIDTH-1];
+    for (int index = PTR_WIDTH - 2; index >= 0; index--) begin
+      binary[index] = binary[index+1] ^ value[index];
+    end
+  endfunction
+
+  wire [PTR_WIDTH-1:0] wr_ptr = u_fifo.wr_ptr_q;
+  wire [PTR_WIDTH-1:0] rd_ptr = u_fifo.rd_ptr_q;
+  wire [PTR_WIDTH-1:0] rd_meta_lag = wr_ptr - binary(u_fifo.u_wr_ptr_sync.sync_meta_q);
+  wire [PTR_WIDTH-1:0] rd_data_lag = wr_ptr - binary(u_fifo.u_wr_ptr_sync.sync_data_q);
+  wire [PTR_WIDTH-1:0] rd_write_lag = wr_ptr - rd_ptr;
+  wire [PTR_WIDTH-1:0] wr_meta_lag = rd_ptr - binary(u_fifo.u_rd_ptr_sync.sync_meta_q);
+  wire [PTR_WIDTH-1:0] wr_data_lag = rd_ptr - binary(u_fifo.u_rd_ptr_sync.sync_data_q);
+  wire [PTR_WIDTH-1:0] wr_rd_lag = wr_ptr - binary(u_fifo.u_rd_ptr_sync.sync_data_q);
+
   wire [COUNT_WIDTH-1:0] held = written_q - head_index_q;
   wire [COUNT_WIDTH-1:0] track_ahead = track_index_q - head_index_q;
   wire track_live = track_valid_q && !track_discarded_q && !track_taken_q;
@@ -139,6 +162,20 @@ module bdf_async_fifo_formal (
 
   always @* begin
     if (both_running) begin
+      // Match the pointers to the numbers and order the synchronizer stages behind the
+      // pointers they copy, which guides the proof
+      assert (u_fifo.wr_ptr_q == written_q[DEPTH_LOG2:0]);
+      assert (u_fifo.wr_gray_q == gray(u_fifo.wr_ptr_q));
+      assert (u_fifo.rd_gray_q == gray(u_fifo.rd_ptr_q));
+      if (!rd_emptying) begin
+        assert (u_fifo.rd_ptr_q == head_index_q[DEPTH_LOG2:0]);
+      end
+      assert (wr_meta_lag <= wr_data_lag);
+      assert (wr_data_lag <= wr_rd_lag);
+      assert (wr_rd_lag <= DEPTH);
+      assert (rd_meta_lag <= rd_data_lag);
+      assert (rd_data_lag <= rd_write_lag);
+
       // Hold at most DEPTH words, so no word goes into a full FIFO
       if (!rd_emptying) begin
         assert (held <= DEPTH);
