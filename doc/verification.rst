@@ -1115,3 +1115,7 @@ The layout run is not part of ``make ci``.
 The formal proofs cover the small sizes named above only, and ``occ_pulses``,
 ``seq_exit`` and ``seq_response`` are bounded. No proof covers a diagnostic re-run
 session apart from the MISR property of ``mask_misr``.
+``bdf_ssn`` is not yet instantiated in the top level, and no test of ``make test`` runs
+the stream node, the link or the wrapper or their bound checkers and cover points yet.
+``async_fifo`` models each synchronizer as a plain two-flop delay and does not cover
+metastability.

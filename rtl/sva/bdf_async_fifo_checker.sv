@@ -34,7 +34,9 @@ module bdf_async_fifo_checker #(
   // Keep four times the depth of accepted words, which fifo_no_overfill makes enough
   localparam integer RING_BITS = DEPTH_LOG2 + 2;
 
-  // Arm each side at its first reset, before which its flops hold random values
+  // Arm each side once it has been seen in reset, before which its flops hold random
+  // values. A reset that is low from time zero gives no falling edge, so the reset is
+  // also sampled at each clock edge.
   logic wr_armed;
   logic rd_armed;
 
@@ -43,8 +45,17 @@ module bdf_async_fifo_checker #(
     rd_armed = 1'b0;
   end
 
-  always @(negedge wr_rst_n) wr_armed <= 1'b1;
-  always @(negedge rd_rst_n) rd_armed <= 1'b1;
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_armed <= 1'b1;
+    end
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_armed <= 1'b1;
+    end
+  end
 
   wire both_running = wr_armed && rd_armed && wr_rst_n && rd_rst_n;
 

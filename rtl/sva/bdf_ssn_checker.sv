@@ -42,8 +42,9 @@ module bdf_ssn_checker #(
 
   localparam integer PART_BITS = NUM_CHANNELS + 1;
 
-  // Arm each side at its first reset. The bus registers have no reset and carry the bus
-  // from the third ssn_clk edge on.
+  // Arm each side once it has been seen in reset, sampled at each clock edge as well
+  // because a reset that is low from time zero gives no falling edge. The bus registers
+  // have no reset and carry the bus from the third ssn_clk edge on.
   logic ssn_armed;
   logic clk_armed;
   int unsigned ssn_edges;
@@ -54,8 +55,17 @@ module bdf_ssn_checker #(
     ssn_edges = 0;
   end
 
-  always @(negedge ssn_rst_n) ssn_armed <= 1'b1;
-  always @(negedge rst_n) clk_armed <= 1'b1;
+  always @(posedge ssn_clk or negedge ssn_rst_n) begin
+    if (!ssn_rst_n) begin
+      ssn_armed <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_armed <= 1'b1;
+    end
+  end
 
   always @(posedge ssn_clk) begin
     if (ssn_edges < 3) begin
