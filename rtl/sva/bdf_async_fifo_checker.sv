@@ -141,10 +141,11 @@ module bdf_async_fifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_armed)
       rd_emptying |-> rd_count == 0 && !rd_valid);
 
-  // Keep the head pointer one ahead of the read pointer while a word is presented
+  // Keep the head pointer one ahead of the read pointer while a word is presented. An
+  // emptying start drops a loaded head word untaken, and the copy realigns both pointers.
   fifo_head_pointer :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_armed)
-      rd_head_ptr_q == PTR_WIDTH'(rd_ptr_q + PTR_WIDTH'(rd_valid)));
+      !rd_emptying |-> rd_head_ptr_q == PTR_WIDTH'(rd_ptr_q + PTR_WIDTH'(rd_valid)));
 
   // Step each gray pointer by one bit, except the read pointer at an emptying copy,
   // which the request covers for one more cycle
