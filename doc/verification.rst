@@ -732,6 +732,12 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        and no word accepted after the write side saw the request low is lost.
      - ``abc pdr``, multiclock
      - unbounded
+   * - ``async_fifo_time``
+     - as ``async_fifo``, no start during an emptying
+     - An emptying ends (``rd_emptying`` low) within 12 rounds of the edge that raises
+       its request, where a round holds at least one rising edge of each clock.
+     - ``abc pdr``, multiclock
+     - unbounded
 
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
@@ -822,7 +828,7 @@ of 300 s on two jobs beside a layout run, so its limit is 600 s.
 bridge fixes, and ``dv/formal/run.py --faults -j 1 F10 F11 F12 F14`` caught the four
 bridge faults in 1 s, 7 s, 2 s and 1 s after the partial-reset fix, and
 ``dv/formal/run.py --faults F15`` caught F15 in 1 s. ``dv/formal/run.py --faults -j 1
-async_fifo`` caught F18 to F23 in 2 s to 14 s each. Most of them fail one of the guiding
+async_fifo`` caught F18 to F23 in 2 s to 13 s each. Most of them fail one of the guiding
 invariants of the wrapper first. With those invariants removed from a copy of the
 wrapper, every one of the six still failed a property of the table above (held words
 above 4, a head word while emptying, or a count above the held words) within 25 s. The
@@ -928,6 +934,9 @@ Each property is also a concurrent assertion in a bound checker of
        ``fifo_no_overfill``, ``fifo_count_held``, ``fifo_free_held``,
        ``fifo_emptying_empty``, with a queue of every accepted word in place of the
        tracked word, on both FIFOs of ``bdf_ssn``
+   * - ``async_fifo_time``
+     - ``bdf_async_fifo_checker``: ``fifo_emptying_rounds``, which stops counting when a
+       start arrives during an emptying
 
 The checker numbers the requests as the ``tck`` half raises them, in place of the
 wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
@@ -955,11 +964,17 @@ synchronizers are modelled as plain two-flop delays, so the proof does not cover
 metastability. Binary pointers still fail it (F18), because the read side decodes gray
 code.
 
+``async_fifo_time`` counts a round at each rising edge of ``rd_clk`` that follows a
+rising edge of ``wr_clk``, so a round is never longer than a cycle of the slower clock,
+and clocks that stop end no round. The property therefore needs no fairness assumption.
+The bound is the specification's 12 cycles of the slower clock, and it is tight, because
+with a bound of 11 the solver finds an emptying that is still running in round 12.
+
 The wrapper also asserts a few invariants that guide ``abc pdr``: each pointer equals
 the word number of its side, each gray register encodes its pointer, and the pointer held
 in each synchronizer stage lies between the pointer it copies and the older stage. With
-them the proof takes under 3 minutes on a loaded machine, against about 8 minutes
-without them.
+them ``async_fifo`` takes about 2 to 3 minutes and ``async_fifo_time`` about 4 minutes
+on a loaded machine. ``async_fifo`` took about 8 minutes without them.
 
 Signals the proofs depend on
 ----------------------------
@@ -1095,7 +1110,7 @@ for any of them.
    * - F23
      - ``async_fifo``
      - ``bdf_async_fifo`` raises a new request while the previous answer is still high
-     - FAIL, head word presented while the read side is emptying
+     - FAIL, read pointer differs from the head word number after the emptying
 
 Known issues
 ------------

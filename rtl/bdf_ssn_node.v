@@ -109,8 +109,8 @@ module bdf_ssn_node #(
 
   // Step through the packet
   // The relative positions are the bit base of the cycle in node_in_q minus the first bit
-  // of each part. They move by SSN_WIDTH per cycle, so no lane needs a divide or a wide
-  // compare.
+  // of each part. They move by SSN_WIDTH per cycle, so no lane needs a divide, and each
+  // lane compares only their low bits.
   always @(posedge ssn_clk or negedge ssn_rst_n) begin
     if (!ssn_rst_n) begin
       node_on_q       <= 1'b0;

@@ -209,4 +209,51 @@ module bdf_async_fifo_formal (
     end
   end
 
+`ifdef EMPTY_TIME
+  // Count rounds from the edge that raises an emptying request. A round ends at a rising
+  // edge of rd_clk after at least one rising edge of wr_clk, so it holds at least one edge
+  // of each clock and is no longer than a cycle of the slower clock. Clocks that stop
+  // end no round, so no fairness is needed.
+  localparam integer EMPTY_ROUNDS = 12;
+
+  logic wr_toggle_q = 1'b0;
+  logic wr_mark_q = 1'b0;
+  logic timing_q;
+  logic [3:0] rounds_q;
+
+  always_ff @(posedge wr_clk) begin
+    wr_toggle_q <= !wr_toggle_q;
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wr_mark_q <= 1'b0;
+      timing_q  <= 1'b0;
+      rounds_q  <= 4'd0;
+    end else begin
+      wr_mark_q <= wr_toggle_q;
+      if (rd_empty_start && !rd_emptying && wr_rst_n) begin
+        timing_q <= 1'b1;
+        rounds_q <= 4'd0;
+      end else if (wr_toggle_q != wr_mark_q && rounds_q != 4'd15) begin
+        rounds_q <= rounds_q + 4'd1;
+      end
+    end
+  end
+
+  // Start no emptying while one runs, which would lengthen it
+  always @* begin
+    if (rd_emptying) begin
+      assume (!rd_empty_start);
+    end
+  end
+
+  // End the emptying within EMPTY_ROUNDS rounds
+  always @* begin
+    if (both_running && timing_q && rd_emptying) begin
+      assert (rounds_q < EMPTY_ROUNDS);
+    end
+  end
+`endif
+
 endmodule

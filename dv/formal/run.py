@@ -34,7 +34,8 @@ class Proof:
 # a pass is reported as an error as well as a time-out.
 PROOFS = [
     Proof("lock", "lock.sby", "", 300),
-    Proof("async_fifo", "async_fifo.sby", "", 600),
+    Proof("async_fifo", "async_fifo.sby", "order", 600),
+    Proof("async_fifo_time", "async_fifo.sby", "time", 600),
     Proof("bridge_answer", "bridge.sby", "answer", 600),
     Proof("occ_pulses", "occ_pulses.sby", "", 300),
     Proof("seq_response", "seq.sby", "response", 300),

@@ -141,6 +141,45 @@ module bdf_async_fifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_armed)
       rd_emptying |-> rd_count == 0 && !rd_valid);
 
+  // Count rounds from the edge that raises an emptying request. A round ends at a rising
+  // edge of rd_clk after at least one rising edge of wr_clk, so it is no longer than a
+  // cycle of the slower clock. A start during an emptying stops the count, because it
+  // lengthens the emptying.
+  localparam integer EMPTY_ROUNDS = 12;
+
+  logic wr_toggle;
+  logic wr_mark;
+  logic emptying_timed;
+  int unsigned emptying_rounds;
+
+  initial begin
+    wr_toggle = 1'b0;
+  end
+
+  always @(posedge wr_clk) begin
+    wr_toggle <= !wr_toggle;
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wr_mark         <= 1'b0;
+      emptying_timed  <= 1'b0;
+      emptying_rounds <= 0;
+    end else begin
+      wr_mark <= wr_toggle;
+      if (rd_empty_start) begin
+        emptying_timed  <= !rd_emptying && wr_rst_n;
+        emptying_rounds <= 0;
+      end else if (wr_toggle != wr_mark) begin
+        emptying_rounds <= emptying_rounds + 1;
+      end
+    end
+  end
+
+  fifo_emptying_rounds :
+  assert property (@(posedge rd_clk) disable iff (!both_running)
+      emptying_timed && rd_emptying |-> emptying_rounds < EMPTY_ROUNDS);
+
   // Keep the head pointer one ahead of the read pointer while a word is presented. An
   // emptying start drops a loaded head word untaken, and the copy realigns both pointers.
   fifo_head_pointer :
