@@ -95,7 +95,7 @@ module bdf_shift_checker #(
   logic [1:0] init_history_q;
   logic capture_window_q;
   logic [7:0] capture_age_q;
-  logic [7:0] shift_count_q;
+  logic [31:0] shift_count_q;
   logic [6:0] init_count_q;
 
   always_ff @(posedge clk) begin
@@ -114,7 +114,7 @@ module bdf_shift_checker #(
       init_history_q <= '0;
       capture_window_q <= 1'b0;
       capture_age_q <= 8'd0;
-      shift_count_q <= 8'd0;
+      shift_count_q <= 32'd0;
       init_count_q <= 7'd0;
     end else begin
       if (seq_sess_start) begin
@@ -171,9 +171,9 @@ module bdf_shift_checker #(
 
       // Shift pulses of a load and INIT steps before a load
       if (shift_load_start) begin
-        shift_count_q <= {7'd0, shift_pulse_early};
-      end else if (shift_pulse_early && shift_count_q != 8'hFF) begin
-        shift_count_q <= shift_count_q + 8'd1;
+        shift_count_q <= {31'd0, shift_pulse_early};
+      end else if (shift_pulse_early && shift_count_q != 32'hFFFF_FFFF) begin
+        shift_count_q <= shift_count_q + 32'd1;
       end
       if (shift_topup_clear) begin
         init_count_q <= 7'd1;
@@ -324,7 +324,7 @@ module bdf_shift_checker #(
   // Every load has L shift pulses
   shift_pulses_per_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_window_w0 || (shift_tail_w0 && !rerun) |-> shift_count_q == 8'(MAX_CHAIN_LEN));
+      shift_window_w0 || (shift_tail_w0 && !rerun) |-> shift_count_q == 32'(MAX_CHAIN_LEN));
 
   // Words are taken and raw words pushed only where the stream has them
   rx_take_with_word :
