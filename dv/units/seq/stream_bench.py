@@ -304,13 +304,15 @@ def rerun_patterns(cfg, sess):
     return min(first + target.checkpoint, target.patterns) - first
 
 
-def expected_timeline(cfg, params, start, memory_ends=()):
+def expected_timeline(cfg, params, start, memory_ends=(), entry=None):
     """Entry edge, per session the first INIT edge, shift pulse 0 and last shift pulse, and
     the exit stop edge. memory_ends gives, per memory session in order, the edge at which
-    its cut_se rises, which the memory section of the specification times."""
+    its cut_se rises, which the memory section of the specification times. A pin-mode run
+    has no fixed entry edge, so its entry is given."""
     div, length = cfg.div, params.max_chain_len
     half = div // 2
-    entry = start + ENTRY_UNIT * (params.num_sessions + 1)
+    if entry is None:
+        entry = start + ENTRY_UNIT * (params.num_sessions + 1)
     reference = entry
     memory_ends = list(memory_ends)
     sessions = []

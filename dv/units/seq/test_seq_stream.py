@@ -49,10 +49,11 @@ async def check_timeline(dut, cfg, *, pin=False):
     measured = measured_timeline(bench)
     # mb_done rises at the edge at which the controller's cut_se rises
     memory_ends = [start + MEMORY_CYCLES for start in bench.edges("mb_start")]
-    expected = expected_timeline(cfg, bench.params, measured["start"], memory_ends)
     if pin:
-        assert measured["entry"] < expected["entry"], "pin-mode run waited for the entry edge"
-        return bench
+        fixed = expected_timeline(cfg, bench.params, measured["start"], memory_ends)
+        assert measured["entry"] < fixed["entry"], "pin-mode run waited for the entry edge"
+    expected = expected_timeline(cfg, bench.params, measured["start"], memory_ends,
+                                 entry=measured["entry"] if pin else None)
     assert measured["entry"] == expected["entry"], \
         f"test entry at {measured['entry']}, expected {expected['entry']}"
     for index, (got, want) in enumerate(zip(measured["sessions"], expected["sessions"])):
@@ -82,6 +83,9 @@ async def stream_timeline(dut):
         progress(f"timeline run {number}: DIV {cfg.div}, PACKET_CYCLES {cfg.packet_cycles}, "
                  f"modes {[sess.mode for sess in cfg.sessions]}")
         await check_timeline(dut, cfg)
+    progress("the same edges from test entry in pin mode, without the lead-in extension")
+    for cfg in TIMELINE_CONFIGS:
+        await check_timeline(dut, replace(cfg, stream=0), pin=True)
 
 
 def words_of_run(cfg, params):
