@@ -61,21 +61,33 @@ module bdf_jtag_bridge_tck (
       .data_out(bridge_ack_sync)
   );
 
-  // Pick the lowest busy segment
+  // Pick the lowest busy segment and select its fields. Every part-select has a constant
+  // index, so an index past the last segment never reads outside the fields.
   reg [INDEX_BITS-1:0] bridge_pick;
+  reg [15:0] bridge_pick_base;
+  reg [OFFSET_BITS-1:0] bridge_pick_offset;
+  reg bridge_pick_write;
+  reg [DATA_BITS-1:0] bridge_pick_wdata;
   integer index;
 
   always @(*) begin
     bridge_pick = {INDEX_BITS{1'b0}};
+    bridge_pick_base = 16'd0;
+    bridge_pick_offset = {OFFSET_BITS{1'b0}};
+    bridge_pick_write = 1'b0;
+    bridge_pick_wdata = {DATA_BITS{1'b0}};
     for (index = TAP_SIB_COUNT - 1; index >= 0; index = index - 1) begin
       if (ijtag_busy[index]) begin
         bridge_pick = index[INDEX_BITS-1:0];
+        bridge_pick_base = WINDOW_BASES[16*index+:16];
+        bridge_pick_offset = ijtag_offset[OFFSET_BITS*index+:OFFSET_BITS];
+        bridge_pick_write = ijtag_write[index];
+        bridge_pick_wdata = ijtag_wdata[DATA_BITS*index+:DATA_BITS];
       end
     end
   end
 
-  wire [OFFSET_BITS-1:0] bridge_pick_offset = ijtag_offset[OFFSET_BITS*bridge_pick+:OFFSET_BITS];
-  wire [15:0] bridge_pick_addr = WINDOW_BASES[16*bridge_pick+:16] + {bridge_pick_offset, 2'b00};
+  wire [15:0] bridge_pick_addr = bridge_pick_base + {bridge_pick_offset, 2'b00};
 
   // Segments take requests on the falling edge in Update-DR, so a free bridge raises the
   // first request at the rising edge that leaves Update-DR
@@ -112,9 +124,9 @@ module bdf_jtag_bridge_tck (
   // stable through a TAP reset while the clk half may still sample it.
   always @(posedge tck) begin
     if (bridge_start) begin
-      bridge_write_q <= ijtag_write[bridge_pick];
+      bridge_write_q <= bridge_pick_write;
       bridge_addr_q  <= bridge_pick_addr;
-      bridge_wdata_q <= ijtag_wdata[DATA_BITS*bridge_pick+:DATA_BITS];
+      bridge_wdata_q <= bridge_pick_wdata;
     end
   end
 
