@@ -74,7 +74,7 @@ module bdf_shift_ctrl #(
     endcase
   end
 
-  wire [         3:0] shift_half = {1'b0, shift_div[3:1]};
+  wire [3:0] shift_half = {1'b0, shift_div[3:1]};
   wire [GAP_BITS-1:0] shift_div_wide = {{(GAP_BITS - 4) {1'b0}}, shift_div};
   wire [GAP_BITS-1:0] shift_half_wide = {{(GAP_BITS - 4) {1'b0}}, shift_half};
   wire [GAP_BITS-1:0] shift_window_wide = {1'b0, seq_window};
@@ -85,26 +85,27 @@ module bdf_shift_ctrl #(
   wire [GAP_BITS-1:0] shift_w0_at = shift_div_wide + shift_half_wide;
   wire [GAP_BITS-1:0] shift_cap_first = shift_w0_at + shift_se_pre_wide - 8'd2;
   wire [GAP_BITS-1:0] shift_slice0_at = shift_div_wide + shift_window_wide - 8'd1;
+  wire [GAP_BITS-1:0] shift_post_end_at = shift_w0_at + shift_se_pre_wide + shift_nslot_wide +
+      shift_se_post_wide;
 
   // Register the event positions of the session
-  reg  [         2:0] shift_div_last_q;
-  reg  [         2:0] shift_early_phase_q;
-  reg  [         2:0] shift_slice_phase_q;
-  reg                 shift_early_last_en_q;
-  reg  [GAP_BITS-1:0] shift_early_last_q;
-  reg  [GAP_BITS-1:0] shift_w0_strobe_q;
-  reg  [GAP_BITS-1:0] shift_se_fall_q;
-  reg  [GAP_BITS-1:0] shift_se_rise_q;
-  reg  [GAP_BITS-1:0] shift_cap_first_q;
-  reg  [GAP_BITS-1:0] shift_cap_end_q;
-  reg  [GAP_BITS-1:0] shift_post_end_q;
-  reg  [GAP_BITS-1:0] shift_init_first_q;
-  reg  [GAP_BITS-1:0] shift_slice0_q;
-  reg  [GAP_BITS-1:0] shift_early0_q;
-  reg  [GAP_BITS-1:0] shift_gap_last_q;
-  reg  [GAP_BITS-1:0] shift_tail_end_q;
-  reg                 shift_topup_q;
-  reg                 shift_rerun_q;
+  reg [2:0] shift_div_last_q;
+  reg [2:0] shift_early_phase_q;
+  reg [2:0] shift_slice_phase_q;
+  reg shift_early_last_en_q;
+  reg [GAP_BITS-1:0] shift_early_last_q;
+  reg [GAP_BITS-1:0] shift_w0_strobe_q;
+  reg [GAP_BITS-1:0] shift_se_fall_q;
+  reg [GAP_BITS-1:0] shift_se_rise_q;
+  reg [GAP_BITS-1:0] shift_cap_first_q;
+  reg [GAP_BITS-1:0] shift_cap_end_q;
+  reg [GAP_BITS-1:0] shift_post_end_q;
+  reg [GAP_BITS-1:0] shift_init_first_q;
+  reg [GAP_BITS-1:0] shift_init_last_q;
+  reg [GAP_BITS-1:0] shift_slice0_q;
+  reg [GAP_BITS-1:0] shift_tail_end_q;
+  reg shift_topup_q;
+  reg shift_rerun_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,31 +121,29 @@ module bdf_shift_ctrl #(
       shift_cap_end_q       <= {GAP_BITS{1'b0}};
       shift_post_end_q      <= {GAP_BITS{1'b0}};
       shift_init_first_q    <= {GAP_BITS{1'b0}};
+      shift_init_last_q     <= {GAP_BITS{1'b0}};
       shift_slice0_q        <= {GAP_BITS{1'b0}};
-      shift_early0_q        <= {GAP_BITS{1'b0}};
-      shift_gap_last_q      <= {GAP_BITS{1'b0}};
       shift_tail_end_q      <= {GAP_BITS{1'b0}};
       shift_topup_q         <= 1'b0;
       shift_rerun_q         <= 1'b0;
     end else begin
-      shift_div_last_q <= shift_div[2:0] - 3'd1;
-      shift_early_phase_q <= shift_div[2:0] - 3'd2;
-      shift_slice_phase_q <= shift_half[2:0] - 3'd1;
+      shift_div_last_q      <= shift_div[2:0] - 3'd1;
+      shift_early_phase_q   <= shift_div[2:0] - 3'd2;
+      shift_slice_phase_q   <= shift_half[2:0] - 3'd1;
       shift_early_last_en_q <= (shift_half > 4'd1);
-      shift_early_last_q <= shift_half_wide - 8'd2;
-      shift_w0_strobe_q <= shift_w0_at - 8'd1;
-      shift_se_fall_q <= shift_w0_at;
-      shift_se_rise_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
-      shift_cap_first_q <= shift_cap_first;
-      shift_cap_end_q <= shift_cap_first + shift_nslot_wide;
-      shift_post_end_q <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide + shift_se_post_wide;
-      shift_init_first_q <= shift_slice0_at - 8'd1 - shift_init_wide;
-      shift_slice0_q <= shift_slice0_at;
-      shift_early0_q <= shift_w0_at + shift_window_wide - 8'd2;
-      shift_gap_last_q <= shift_w0_at + shift_window_wide - 8'd1;
-      shift_tail_end_q <= shift_w0_at + TAIL_LENGTH;
-      shift_topup_q <= (seq_mode == MODE_TOPUP);
-      shift_rerun_q <= (seq_mode == MODE_RERUN);
+      shift_early_last_q    <= shift_half_wide - 8'd2;
+      shift_w0_strobe_q     <= shift_w0_at - 8'd1;
+      shift_se_fall_q       <= shift_w0_at;
+      shift_se_rise_q       <= shift_w0_at + shift_se_pre_wide + shift_nslot_wide;
+      shift_cap_first_q     <= shift_cap_first;
+      shift_cap_end_q       <= shift_cap_first + shift_nslot_wide;
+      shift_post_end_q      <= shift_post_end_at;
+      shift_init_first_q    <= shift_slice0_at - 8'd1 - shift_init_wide;
+      shift_init_last_q     <= shift_slice0_at - 8'd2;
+      shift_slice0_q        <= shift_slice0_at;
+      shift_tail_end_q      <= shift_w0_at + TAIL_LENGTH;
+      shift_topup_q         <= (seq_mode == MODE_TOPUP);
+      shift_rerun_q         <= (seq_mode == MODE_RERUN);
     end
   end
 
@@ -152,20 +151,23 @@ module bdf_shift_ctrl #(
   //
   // The counters run one cycle ahead of the registered outputs, so every output is a plain
   // decode of the counter state, registered. The gap counter starts at the last slice edge
-  // of a load (two cycles after seq_sess_start for the lead-in) and runs up to the next
-  // load's first shift pulse, because the INIT edges and the last shift pulse can fall
-  // before W0.
+  // of a load (two cycles after seq_sess_start for the lead-in) and runs until slice 0 of the
+  // next load is presented, because the INIT edges and the last shift pulse can fall before
+  // W0. It keeps running while a stream wait holds slice 0, so scan enable and the capture
+  // slots keep their edges, and it stops at its top value.
   reg [2:0] shift_state_q;
   reg [2:0] shift_phase_q;
   reg [GAP_BITS-1:0] shift_gap_q;
   reg [RAW_BITS-1:0] shift_raw_count_q;
   reg [13:0] shift_lead_extra_q;
-  reg [6:0] shift_init_count_q;
-  reg shift_init_settled_q;
+  reg [GAP_BITS-1:0] shift_init_lag_q;
 
   reg [2:0] shift_state_next;
   reg [2:0] shift_phase_next;
   reg [GAP_BITS-1:0] shift_gap_next;
+
+  // Stop the gap counter at its top value, which only a stream wait reaches
+  wire shift_gap_top = ssn_stream && (shift_gap_q == {GAP_BITS{1'b1}});
 
   wire shift_in_load = (shift_state_q == SHIFT_LOAD);
   wire shift_in_window = (shift_state_q == SHIFT_WINDOW);
@@ -199,28 +201,32 @@ module bdf_shift_ctrl #(
   wire shift_unload_go = shift_unload_phase && !shift_raw_wait;
   wire shift_load_end = shift_slice_go && (shift_slice_index == SLICE_BEFORE_LAST);
 
-  // Step INIT in order, each step no earlier than its pin-mode edge
+  // Step INIT in order, each step no earlier than its pin-mode edge and later by the cycles
+  // that the steps before it waited
   wire shift_stop_load = shift_in_window && (shift_gap_q == 8'd0) && seq_stop;
   wire shift_capture_gap = shift_in_window && !shift_stop_load;
   wire shift_load_gap = shift_in_lead || shift_capture_gap;
   wire shift_tail_gap = shift_in_tail || shift_stop_load;
-  wire shift_init_due = shift_topup_q && shift_load_gap && (shift_gap_q >= shift_init_first_q) &&
-      (shift_init_count_q < seq_init);
+  wire [GAP_BITS-1:0] shift_init_gap = shift_gap_q - shift_init_lag_q;
+  wire shift_init_due = shift_topup_q && shift_load_gap && (shift_init_gap >= shift_init_first_q) &&
+      (shift_init_gap <= shift_init_last_q);
   wire shift_init_wait = shift_init_due && shift_rx_short;
 
-  // Slice 0 comes at its pin-mode edge at the earliest, and two edges after the last INIT step
-  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_gap_q == shift_slice0_q);
-  wire shift_slice0_short = shift_rerun_window ? shift_tx_short :
-      (shift_rx_short || (shift_topup_q && !shift_init_settled_q));
+  // Slice 0 comes at its pin-mode edge at the earliest, and as long after the last INIT step
+  // as in pin mode
+  wire shift_at_slice0 = (shift_in_lead || shift_in_window) && (shift_init_gap >= shift_slice0_q);
+  wire shift_slice0_short = shift_rerun_window ? shift_tx_short : shift_rx_short;
   wire shift_slice0_wait = shift_at_slice0 && shift_slice0_short;
+  wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_short;
 
   // Sample seq_stop at the two points of a pattern
   wire shift_rerun_end = shift_raw_done && seq_load_last;
-  wire shift_stop_gap = ((shift_at_slice0 && !shift_rerun_window) ||
+  wire shift_init_late = shift_in_lead || (shift_gap_q >= shift_post_end_q);
+  wire shift_init_early = shift_init_wait && !shift_init_late;
+  wire shift_stop_gap = ((shift_at_slice0 && !shift_rerun_window && !shift_init_early) ||
       (shift_raw_done && !seq_load_last)) && seq_stop;
 
   // Stop at once in a stream wait that no capture pulse follows
-  wire shift_init_late = shift_in_lead || (shift_gap_q >= shift_post_end_q);
   wire shift_stop_wait = seq_abort && (shift_period_wait ||
       (shift_slice0_wait && shift_rerun_window) || (shift_init_wait && shift_init_late));
   wire shift_stop_now = shift_stop_gap || shift_stop_wait;
@@ -228,7 +234,7 @@ module bdf_shift_ctrl #(
   always @* begin
     shift_state_next = shift_state_q;
     shift_phase_next = shift_phase_q;
-    shift_gap_next   = shift_gap_q + 8'd1;
+    shift_gap_next   = shift_gap_top ? shift_gap_q : shift_gap_q + 8'd1;
 
     case (shift_state_q)
       SHIFT_IDLE: begin
@@ -245,11 +251,9 @@ module bdf_shift_ctrl #(
           shift_state_next = SHIFT_IDLE;
         end else if (shift_stop_load) begin
           shift_state_next = SHIFT_TAIL;
-        end else if (shift_slice0_wait) begin
-          shift_gap_next = shift_gap_q;
-        end else if (shift_gap_q == shift_gap_last_q) begin
+        end else if (shift_slice0_ready) begin
           shift_state_next = shift_rerun_window ? SHIFT_UNLOAD : SHIFT_LOAD;
-          shift_phase_next = 3'd0;
+          shift_phase_next = shift_half[2:0];
         end
       end
 
@@ -317,25 +321,20 @@ module bdf_shift_ctrl #(
   end
 
   // Decode the events of the next cycle
-  wire shift_slice0_ready = shift_at_slice0 && !shift_slice0_wait;
   wire shift_slice0_next = (shift_slice0_ready && !shift_rerun_window && !seq_stop) ||
       (shift_raw_done && !seq_load_last && !seq_stop);
   wire shift_slice_next = shift_slice_go || shift_slice0_next;
   wire shift_init_next = shift_init_due && !shift_rx_short && !shift_stop_now;
-  wire shift_init_first = shift_init_count_q == 7'd0;
+  wire shift_init_first = shift_init_gap == shift_init_first_q;
 
-  // Count the INIT steps of a window, and note the cycle after the last one
+  // Count the cycles that the INIT steps of a window have waited
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_init_count_q   <= 7'd0;
-      shift_init_settled_q <= 1'b0;
-    end else begin
-      shift_init_settled_q <= (shift_init_count_q == seq_init);
-      if (!shift_in_lead && !shift_in_window) begin
-        shift_init_count_q <= 7'd0;
-      end else if (shift_init_next) begin
-        shift_init_count_q <= shift_init_count_q + 7'd1;
-      end
+      shift_init_lag_q <= {GAP_BITS{1'b0}};
+    end else if (!shift_in_lead && !shift_in_window) begin
+      shift_init_lag_q <= {GAP_BITS{1'b0}};
+    end else if (shift_init_wait && !shift_gap_top) begin
+      shift_init_lag_q <= shift_init_lag_q + 8'd1;
     end
   end
 
@@ -360,8 +359,7 @@ module bdf_shift_ctrl #(
 
   wire shift_early_next = (shift_shifting && (shift_phase_q == shift_early_phase_q)) ||
       (shift_after_load && shift_early_last_en_q && (shift_gap_q == shift_early_last_q)) ||
-      (shift_load_gap && (shift_gap_q == shift_early0_q) && !shift_stop_now &&
-       !shift_slice0_wait);
+      (shift_slice0_ready && (shift_half == 4'd1) && !shift_stop_now);
 
   wire shift_capture_next = shift_capture_gap && (shift_gap_q >= shift_cap_first_q) &&
       (shift_gap_q < shift_cap_end_q);
