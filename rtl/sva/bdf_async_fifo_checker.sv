@@ -34,7 +34,9 @@ module bdf_async_fifo_checker #(
   // Keep four times the depth of accepted words, which fifo_no_overfill makes enough
   localparam integer RING_BITS = DEPTH_LOG2 + 2;
 
-  // Arm each side at its first reset, before which its flops hold random values
+  // Arm each side once it has been seen in reset, before which its flops hold random
+  // values. A reset that is low from time zero gives no falling edge, so the reset is
+  // also sampled at each clock edge.
   logic wr_armed;
   logic rd_armed;
 
@@ -43,8 +45,17 @@ module bdf_async_fifo_checker #(
     rd_armed = 1'b0;
   end
 
-  always @(negedge wr_rst_n) wr_armed <= 1'b1;
-  always @(negedge rd_rst_n) rd_armed <= 1'b1;
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_armed <= 1'b1;
+    end
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_armed <= 1'b1;
+    end
+  end
 
   wire both_running = wr_armed && rd_armed && wr_rst_n && rd_rst_n;
 
@@ -130,10 +141,50 @@ module bdf_async_fifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_armed)
       rd_emptying |-> rd_count == 0 && !rd_valid);
 
-  // Keep the head pointer one ahead of the read pointer while a word is presented
+  // Count rounds from the edge that raises an emptying request. A round ends at a rising
+  // edge of rd_clk after at least one rising edge of wr_clk, so it is no longer than a
+  // cycle of the slower clock. A start during an emptying stops the count, because it
+  // lengthens the emptying.
+  localparam integer EMPTY_ROUNDS = 12;
+
+  logic wr_toggle;
+  logic wr_mark;
+  logic emptying_timed;
+  int unsigned emptying_rounds;
+
+  initial begin
+    wr_toggle = 1'b0;
+  end
+
+  always @(posedge wr_clk) begin
+    wr_toggle <= !wr_toggle;
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wr_mark         <= 1'b0;
+      emptying_timed  <= 1'b0;
+      emptying_rounds <= 0;
+    end else begin
+      wr_mark <= wr_toggle;
+      if (rd_empty_start) begin
+        emptying_timed  <= !rd_emptying && wr_rst_n;
+        emptying_rounds <= 0;
+      end else if (wr_toggle != wr_mark) begin
+        emptying_rounds <= emptying_rounds + 1;
+      end
+    end
+  end
+
+  fifo_emptying_rounds :
+  assert property (@(posedge rd_clk) disable iff (!both_running)
+      emptying_timed && rd_emptying |-> emptying_rounds < EMPTY_ROUNDS);
+
+  // Keep the head pointer one ahead of the read pointer while a word is presented. An
+  // emptying start drops a loaded head word untaken, and the copy realigns both pointers.
   fifo_head_pointer :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_armed)
-      rd_head_ptr_q == PTR_WIDTH'(rd_ptr_q + PTR_WIDTH'(rd_valid)));
+      !rd_emptying |-> rd_head_ptr_q == PTR_WIDTH'(rd_ptr_q + PTR_WIDTH'(rd_valid)));
 
   // Step each gray pointer by one bit, except the read pointer at an emptying copy,
   // which the request covers for one more cycle
