@@ -49,6 +49,8 @@ Test suites
      - sequencer: every configuration error, abort at every phase, timeout, TAP-reset rule, handshake timeout, reset mid-session, re-run target fields, seed and fast-forward step count, re-run loads and aborts
    * - ``dv/units/occ``
      - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
+   * - ``dv/units/ssn_node``
+     - stream node: field positions at every bus width, offset and packet length, sync, disable, reset, overrun, FIFO handshakes, listed below
    * - ``dv/top``
      - top level with the sweep CUT and the reference CUT, listed below
    * - ``dv/top/test_rerun.py``
@@ -264,6 +266,88 @@ stream, pass length, run domains, session end, aborts and chain master at two si
 two ``MBIST_PIPE`` values against the specification. ``dv/model/test_mbist_allocation.py``
 compares the allocation rule with a brute-force optimal allocation (the full set with
 ``BDF_MBIST_EXHAUSTIVE=1``, a part of it in ``make test``).
+
+Stream node tests
+-----------------
+
+``dv/units/ssn_node`` compares ``bdf_ssn_node`` with a reference of the node that is
+written from the interface specification (Packetized streaming scan). The testbench plays
+the tester and both FIFOs. A model transmit FIFO of 8 words presents its head on
+``tx_valid`` and ``tx_word``, pops it on ``node_tx_take`` and empties itself on
+``node_tx_empty_start``, and a model receive FIFO of settable capacity, drained at a
+random rate, answers an offered word with ``rx_drop`` when it is full and drops words
+silently while ``rx_emptying`` is high. The reference finds the sync cycle, keeps the
+packet position, gathers the in part and fills the out part. At every rising edge of
+``ssn_clk`` the testbench compares ``ssn_data_out``, ``node_rx_valid`` with its word,
+``node_tx_take``, ``node_in_step`` and ``node_overrun`` with the reference, and every
+lane outside the out part must show the input of two edges earlier, in reset as well.
+
+Each build runs every test in one simulation, and the pytest cases read their verdicts
+from it, so a build is compiled once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SSN_WIDTH``
+     - ``NUM_CHANNELS``
+   * - ``w1_c1``
+     - 1
+     - 1
+   * - ``w3_c2``
+     - 3
+     - 2
+   * - ``w8_c2``
+     - 8
+     - 2
+   * - ``w8_c16``
+     - 8
+     - 16
+   * - ``w32_c16``
+     - 32
+     - 16
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``node_sync``
+     - lane 0 high before the enable is ignored, the first lane-0 cycle after it is the
+       sync, and lane 0 is data afterwards, with the field at offset 0 so that lane 0
+       carries the valid bit
+   * - ``node_disable_resync``
+     - a disable at a random cycle of a packet, lane 0 ignored while the node is off, and
+       a new sync at another offset and packet length
+   * - ``node_reset_midstream``
+     - ``ssn_rst_n`` for 1, 2, 5 and 9 cycles in a stream and once while off, with the
+       bus passed through at its delay and the node out of step and off afterwards
+   * - ``node_overrun``
+     - a full FIFO emptied while words arrive (no overrun), then overrun, the flag held
+       while the FIFO drains and cleared by the disable
+   * - ``node_full_rate``
+     - a word each way in every packet at the smallest ``PACKET_CYCLES`` that holds the
+       field, for receive only, transmit only and both, at the first, last and a random
+       offset
+   * - ``node_field_positions``
+     - ``PACKET_CYCLES`` 1, 2, 3 and 256 and two random lengths for each part mix, every
+       offset when fewer than 48 fit, otherwise both ends, cycle boundaries and random
+       offsets, fields that end at the last bit of the packet included
+   * - ``node_random_streams``
+     - 24 streams with random fields, valid bits, FIFO capacity, drain rate and emptying,
+       each ended by a disable or a reset
+
+The specification leaves some cycle timing open, and the testbench accepts the following.
+
+- ``node_on`` changes between 2 and 8 edges after the first edge that sees
+  ``cfg_node_en`` change, and the reference takes ``node_on`` as the node's enable.
+- At the first edge that sees ``node_on`` low, the node may still handle that cycle of
+  its field, or not. The same holds for the out part of the two cycles and the word in
+  flight when ``ssn_rst_n`` falls.
+- ``node_in_step`` may fall one edge late, and ``node_overrun`` may follow the reference
+  one edge late.
+- ``node_tx_empty_start`` is high for exactly one cycle within one edge of every fall of
+  ``node_on`` outside reset.
 
 Parallel runs
 -------------
