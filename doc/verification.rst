@@ -336,18 +336,29 @@ from it, so a build is compiled once.
    * - ``node_random_streams``
      - 24 streams with random fields, valid bits, FIFO capacity, drain rate and emptying,
        each ended by a disable or a reset
+   * - ``node_disable_strict``
+     - disables at every cycle of a packet with words in both directions, where the node
+       must handle its field at every edge that sees ``node_on`` high (a known failure)
 
 The specification leaves some cycle timing open, and the testbench accepts the following.
 
 - ``node_on`` changes between 2 and 8 edges after the first edge that sees
   ``cfg_node_en`` change, and the reference takes ``node_on`` as the node's enable.
-- At the first edge that sees ``node_on`` low, the node may still handle that cycle of
-  its field, or not. The same holds for the out part of the two cycles and the word in
-  flight when ``ssn_rst_n`` falls.
-- ``node_in_step`` may fall one edge late, and ``node_overrun`` may follow the reference
-  one edge late.
+- From the first edge that sees ``cfg_node_en`` low to the first edge that sees
+  ``node_on`` low, the node may still handle its field, or not. ``node_disable_strict``
+  allows this at the last of these edges only. The out part of the two cycles and the
+  word in flight when ``ssn_rst_n`` falls may also go either way.
+- ``node_in_step`` and ``node_overrun`` may follow the reference one edge late.
 - ``node_tx_empty_start`` is high for exactly one cycle within one edge of every fall of
   ``node_on`` outside reset.
+
+``node_disable_strict`` is a strict expected failure on every build. When
+``cfg_node_en`` falls, ``bdf_ssn_node`` stops filling its out part and offering received
+words at the last edge that still sees ``node_on`` high, yet it pops the transmit FIFO at
+that edge, so the word taken there is never sent. With ``SSN_WIDTH`` 3,
+``NUM_CHANNELS`` 2, transmit only, ``PACKET_CYCLES`` 1 and ``FIELD_OFFSET`` 0, for
+example, the node takes word 2 at that edge and forwards the input lanes in place of
+the out part, which should carry 0x5.
 
 Parallel runs
 -------------

@@ -45,10 +45,13 @@ TESTS = [
     "node_full_rate",
     "node_field_positions",
     "node_random_streams",
+    "node_disable_strict",
 ]
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
-KNOWN_FAILURES = {}
+DISABLE_EDGE = ("the node stops filling its out part and offering words one edge before "
+                "node_on falls, but still takes a transmit word at that edge")
+KNOWN_FAILURES = {(build, "node_disable_strict"): DISABLE_EDGE for build in BUILDS}
 
 
 def progress(message):
@@ -220,6 +223,9 @@ class NodeBench:
         self.valid_chance = 0.7
         self.packet_valid = True
 
+        # The node handles its field at every edge that sees node_on high
+        self.strict_disable = False
+
         # Counts
         self.words_received = 0
         self.words_taken = 0
@@ -365,9 +371,8 @@ class NodeBench:
         elif word is not None and not loose:
             self.error(f"no node_rx_valid, expected word {word:#x}")
 
-        # Status levels, a fall of in step and either edge of overrun one cycle late
-        if sample.in_step != model.in_step and not (
-                sample.in_step and self.previous_in_step and not model.in_step):
+        # Status levels, either edge one cycle late
+        if sample.in_step != model.in_step and sample.in_step != self.previous_in_step:
             self.error(f"node_in_step {sample.in_step}, expected {int(model.in_step)}")
         if sample.overrun != model.overrun and sample.overrun != self.previous_overrun:
             self.error(f"node_overrun {sample.overrun}, expected {int(model.overrun)}")
@@ -376,8 +381,12 @@ class NodeBench:
         if sample.empty_start:
             self.empty_pulses.append(edge)
 
-        # Step the reference, either way at the edge that sees the enable fall
-        loose = model.in_step and not enabled and not self.reset_low
+        # Step the reference, either way from the fall of cfg_node_en to that of node_on,
+        # or only at the first edge that sees node_on low when the disable is checked
+        if self.strict_disable:
+            loose = model.in_step and not self.reset_low and not enabled
+        else:
+            loose = model.in_step and not self.reset_low and not (enabled and self.node_enable)
         process = model.in_step and (enabled or loose)
         self.previous_in_step = model.in_step
         mask, value, received, take = model.step(process, enabled, data, tx_valid, tx_word)
@@ -725,6 +734,31 @@ async def node_full_rate(dut):
                      f"in {packets} packets")
     await bench.disable()
     bench.finish("node_full_rate")
+
+
+@cocotb.test()
+async def node_disable_strict(dut):
+    """While node_on is high during a disable, every take is sent and every word offered."""
+    bench = NodeBench(dut, SEED + 8)
+    await bench.start()
+    bench.strict_disable = True
+    disables = 0
+    for mode in ("transmit", "both", "receive"):
+        bits = part_bits(bench, mode)
+        smallest = smallest_packet(bench.width, bench.channels, *MODES[mode])
+        for packet_cycles in (smallest, smallest + 1):
+            for offset in sorted({0, packet_cycles * bench.width - bits}):
+                for phase in range(packet_cycles):
+                    while bench.tx_hold:
+                        await bench.idle(1)
+                    await bench.run_field(field_of(bench, mode, packet_cycles, offset), 3,
+                                          valid=1.0, push=1.0, drain=1.0)
+                    for _ in range(phase):
+                        await bench.tick(bench.stream_data())
+                    await bench.disable()
+                    disables += 1
+    progress(f"{disables} disables with words in both directions")
+    bench.finish("node_disable_strict")
 
 
 def field_cases(bench, rng):

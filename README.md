@@ -282,6 +282,12 @@ limit and the APB reset rule were added, which add a few gates.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
   reduced large build (+0.25 ns after routing).
+- When the node enable is cleared, `bdf_ssn_node` stops filling its out part and
+  offering received words one `ssn_clk` edge before `node_on` falls, but still pops the
+  transmit FIFO at that edge, so one transmit word can be taken and never sent. Clearing
+  the enable empties both FIFOs, so a tester that disables an idle stream sees no
+  effect. `node_disable_strict` in `dv/units/ssn_node` is a strict expected failure on
+  every build until this is fixed.
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
   This tree took 39 min 28 s on eight cores, and before memory BIST the two-core run
   took 119 min 36 s under load. The two-core run of this tree has not been timed. The large build's compile and simulation set the length of `make test`.
