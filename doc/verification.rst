@@ -275,15 +275,18 @@ written from the interface specification (Packetized streaming scan). The testbe
 the tester and both FIFOs. A model transmit FIFO of 8 words presents its head on
 ``tx_valid`` and ``tx_word``, pops it on ``node_tx_take`` and empties itself on
 ``node_tx_empty_start``, and a model receive FIFO of settable capacity, drained at a
-random rate, answers an offered word with ``rx_drop`` when it is full and drops words
-silently while ``rx_emptying`` is high. The reference finds the sync cycle, keeps the
-packet position, gathers the in part and fills the out part. At every rising edge of
-``ssn_clk`` the testbench compares ``ssn_data_out``, ``node_rx_valid`` with its word,
-``node_tx_take``, ``node_in_step`` and ``node_overrun`` with the reference, and every
-lane outside the out part must show the input of two edges earlier, in reset as well.
+random rate, answers an offered word with ``rx_drop`` when it is full. While
+``rx_emptying`` is high it drops every offered word, and in some runs it raises
+``rx_drop`` for those words too, which must not set the overrun flag. The reference finds
+the sync cycle, keeps the packet position, gathers the in part and fills the out part. At
+every rising edge of ``ssn_clk`` the testbench compares ``ssn_data_out``,
+``node_rx_valid`` with its word, ``node_tx_take``, ``node_in_step`` and ``node_overrun``
+with the reference, and every lane outside the out part must show the input of two edges
+earlier, in reset as well.
 
 Each build runs every test in one simulation, and the pytest cases read their verdicts
-from it, so a build is compiled once.
+from it, so a build is compiled once. The node has no bound checker of its own
+(``bdf_ssn_checker`` is bound to ``bdf_ssn``), so these runs carry no assertions.
 
 .. list-table::
    :header-rows: 1
@@ -323,8 +326,8 @@ from it, so a build is compiled once.
      - ``ssn_rst_n`` for 1, 2, 5 and 9 cycles in a stream and once while off, with the
        bus passed through at its delay and the node out of step and off afterwards
    * - ``node_overrun``
-     - a full FIFO emptied while words arrive (no overrun), then overrun, the flag held
-       while the FIFO drains and cleared by the disable
+     - a full FIFO emptied while words arrive with ``rx_drop`` high (no overrun), then
+       overrun, the flag held while the FIFO drains and cleared by the disable
    * - ``node_full_rate``
      - a word each way in every packet at the smallest ``PACKET_CYCLES`` that holds the
        field, for receive only, transmit only and both, at the first, last and a random

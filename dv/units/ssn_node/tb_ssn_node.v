@@ -16,6 +16,7 @@ module tb_ssn_node #(
     output wire                    node_rx_valid,
     output wire [NUM_CHANNELS-1:0] node_rx_word,
     input  wire                    tb_rx_full,
+    input  wire                    tb_drop_while_emptying,
     input  wire                    rx_emptying,
     output wire                    rx_drop,
     input  wire                    tx_valid,
@@ -38,8 +39,10 @@ module tb_ssn_node #(
 
   assign tb_ssn_clk = ssn_clk & tb_clocks_on;
 
-  // Drop an offered word while the model FIFO is full, except while it is being emptied
-  assign rx_drop = node_rx_valid & tb_rx_full & ~rx_emptying;
+  // Drop an offered word while the model FIFO is full
+  // With tb_drop_while_emptying set, rx_drop also rises while the FIFO is emptied, and
+  // the node must tell those drops apart by rx_emptying.
+  assign rx_drop = node_rx_valid & tb_rx_full & (~rx_emptying | tb_drop_while_emptying);
 
   bdf_ssn_node #(
       .SSN_WIDTH   (SSN_WIDTH),

@@ -23,7 +23,6 @@ SYNC_WAIT_EDGES = 8
 TX_DEPTH = 8
 RX_DEPTH = 32
 MAX_PACKET_CYCLES = 256
-OFFSET_LIMIT = 1 << 13
 REPORTED_ERRORS = 12
 
 MODES = {"receive": (True, False), "transmit": (False, True), "both": (True, True)}
@@ -217,6 +216,7 @@ class NodeBench:
         self.rx_drain_chance = 1.0
         self.rx_emptying = 0
         self.rx_emptying_chance = 0.0
+        self.drop_while_emptying = False
 
         # Tester
         self.stream_position = 0
@@ -259,6 +259,7 @@ class NodeBench:
         self.drive_field()
         dut.cfg_node_en.value = 0
         dut.tb_rx_full.value = 0
+        dut.tb_drop_while_emptying.value = 0
         dut.rx_emptying.value = 0
         dut.tx_valid.value = 0
         dut.tx_word.value = 0
@@ -297,6 +298,7 @@ class NodeBench:
         full = int(self.rx_count >= self.rx_capacity)
         emptying = int(self.rx_emptying > 0)
         dut.tb_rx_full.value = full
+        dut.tb_drop_while_emptying.value = int(self.drop_while_emptying)
         dut.rx_emptying.value = emptying
         self.driven = (tx_valid, tx_word, full, emptying)
 
@@ -312,6 +314,7 @@ class NodeBench:
             self.model.reset()
             self.tx_fifo.clear()
             self.rx_count = 0
+            self.rx_emptying = 0
         elif not self.reset_low and self.reset_windows[-1][1] is None:
             self.reset_windows[-1][1] = edge
 
@@ -410,7 +413,7 @@ class NodeBench:
         elif len(self.tx_fifo) < TX_DEPTH and self.rng.random() < self.tx_push_chance:
             self.tx_fifo.append(self.rng.getrandbits(self.channels))
 
-        # Receive FIFO writes, drops when full, and drops silently while emptied
+        # Receive FIFO writes, drops when full, and drops without an overrun while emptied
         drop = False
         if sample.rx_valid:
             if emptying:
@@ -421,11 +424,15 @@ class NodeBench:
             else:
                 self.rx_count += 1
                 self.words_received += 1
+
+        # Read side, which reads as empty until the emptying ends
         if self.rx_emptying:
             self.rx_emptying -= 1
+            if not self.rx_emptying:
+                self.rx_count = 0
         elif self.rx_emptying_chance and self.rng.random() < self.rx_emptying_chance:
             self.start_emptying()
-        if self.rx_count and self.rng.random() < self.rx_drain_chance:
+        elif self.rx_count and self.rng.random() < self.rx_drain_chance:
             self.rx_count -= 1
 
         # Overrun is sticky while enabled
@@ -434,7 +441,6 @@ class NodeBench:
 
     def start_emptying(self, cycles=None):
         self.rx_emptying = cycles or self.rng.randint(3, 12)
-        self.rx_count = 0
 
     # Enable timing and the empty request
 
@@ -525,6 +531,7 @@ class NodeBench:
         self.rx_capacity = options.get("capacity", RX_DEPTH)
         self.rx_drain_chance = options.get("drain", 0.8)
         self.rx_emptying_chance = options.get("emptying", 0.0)
+        self.drop_while_emptying = options.get("drop_while_emptying", False)
 
     async def enable_and_sync(self, extra=0, lanes="low"):
         """Enable, hold lane 0 low for the settling time and send one sync cycle."""
@@ -668,8 +675,9 @@ async def node_overrun(dut):
     if bench.rx_count != 3 or bench.model.overrun:
         bench.error(f"FIFO holds {bench.rx_count} words after 3 packets, expected 3")
 
-    # Offer words while the full FIFO is emptied, then overrun it
+    # Offer words while the full FIFO is emptied, with rx_drop high, then overrun it
     bench.valid_chance = 1.0
+    bench.drop_while_emptying = True
     bench.start_emptying(4 * packet_cycles)
     await bench.stream(3)
     while bench.rx_emptying:
@@ -680,7 +688,8 @@ async def node_overrun(dut):
     await bench.stream(5)
     if not bench.model.overrun or bench.words_dropped == 0:
         bench.error("a full FIFO did not overrun")
-    progress(f"overrun after {bench.words_dropped} dropped words, {emptied} emptied silently")
+    progress(f"overrun after {bench.words_dropped} dropped words, {emptied} emptied "
+             f"with rx_drop high and no overrun")
 
     # Sticky while the FIFO drains again, cleared by the disable
     bench.rx_drain_chance = 1.0
@@ -832,7 +841,7 @@ async def node_random_streams(dut):
         await bench.run_field(
             field, packets, valid=rng.choice((0.2, 0.5, 0.9, 1.0)), push=rng.random(),
             capacity=rng.randint(1, RX_DEPTH), drain=rng.choice((0.0, 0.05, 0.2, 0.5, 1.0)),
-            emptying=rng.choice((0.0, 0.01, 0.03)))
+            emptying=rng.choice((0.0, 0.01, 0.03)), drop_while_emptying=rng.random() < 0.5)
         if rng.random() < 0.3:
             await bench.reset(rng.randint(1, 6))
         else:
