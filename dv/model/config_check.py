@@ -1,7 +1,8 @@
 # Configuration check at START
 
-from .regs import (MEM_MODE_LOAD, MODE_BIST, MODE_MEMORY, MODE_RERUN, MODE_TOPUP, Session,
-                   as_globals, as_session)
+from . import timeline
+from .regs import (DIV_VALUES, MEM_MODE_LOAD, MODE_BIST, MODE_MEMORY, MODE_RERUN, MODE_TOPUP,
+                   Session, StreamConfig, as_globals, as_session)
 
 OK = 0
 SESSIONS_RANGE = 1
@@ -23,6 +24,12 @@ RERUN_INTERVAL = 15
 MEM_SET = 16
 ALGORITHM = 17
 BACKGROUNDS = 18
+STREAM_TIMEOUT = 19
+STREAM_OVERRUN = 20
+STREAM_FIELD = 21
+STREAM_RX_OFF = 22
+STREAM_TX_OFF = 23
+STREAM_BANDWIDTH = 24
 
 RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP, MODE_RERUN, MODE_MEMORY)
 MEM_ALGORITHMS = 3
@@ -32,6 +39,11 @@ MAX_INIT = 64
 CHECK_CYCLES_BASE = 8
 CHECK_CYCLES_SESSION = 8
 CHECK_CYCLES_RERUN = 32
+
+# Bandwidth rule of a streamed top-up session
+STREAM_SPARE_PACKETS = 2
+STREAM_MAX_INIT = 16
+STREAM_ENTRY_UNIT = 64
 
 
 def ceil_div(a, b):
@@ -131,9 +143,63 @@ def _check_fields(s, params):
     return OK
 
 
-def check(run, sessions, params, modes=RUNNABLE_MODES):
-    """Return (code, session) as ERROR_INFO reports it, (0, 0) when the run may start."""
+def field_bits(stream, params):
+    """Bits of the node's field: the enabled in and out parts."""
+    part = params["NUM_CHANNELS"] + 1
+    return part * (int(bool(stream.receive)) + int(bool(stream.transmit)))
+
+
+def field_fits(stream, params):
+    return stream.offset + field_bits(stream, params) \
+        <= stream.packet_cycles * params.get("SSN_WIDTH", 8)
+
+
+def bandwidth_ok(run, session, stream, params):
+    """The bus keeps up with a streamed top-up session."""
+    g, s = as_globals(run), as_session(session)
+    div = DIV_VALUES[g.div_sel]
+    length = params["MAX_CHAIN_LEN"]
+    init = timeline.init_eff(s.init, params["PRPG_WIDTH"], params["NUM_CHANNELS"], div)
+    window = timeline.window_length(g.se_pre, g.se_post, timeline.slot_count(s), div, True, init)
+    packets = stream.packet_cycles
+    return (packets <= div
+            and packets * (length + init + STREAM_SPARE_PACKETS) <= length * div + window
+            and init <= STREAM_MAX_INIT)
+
+
+def check_stream_globals(run, stream, params):
     g = as_globals(run)
+    if g.timeout == 0:
+        return STREAM_TIMEOUT
+    if stream.overrun:
+        return STREAM_OVERRUN
+    if stream.node_enable and not field_fits(stream, params):
+        return STREAM_FIELD
+    return OK
+
+
+def check_stream_session(run, sessions, index, stream, params):
+    """Codes 22 to 24 of one session of a stream run, after its other codes passed."""
+    g = as_globals(run)
+    s = as_session(sessions[index])
+    if s.mode == MODE_RERUN and not (stream.node_enable and stream.transmit):
+        return STREAM_TX_OFF
+    if s.mode != MODE_TOPUP:
+        return OK
+    if not (stream.node_enable and stream.receive):
+        return STREAM_RX_OFF
+    slow_rerun = any(as_session(sessions[earlier]).mode == MODE_RERUN
+                     and stream.packet_cycles > DIV_VALUES[g.div_sel] for earlier in range(index))
+    if slow_rerun or not bandwidth_ok(g, s, stream, params):
+        return STREAM_BANDWIDTH
+    return OK
+
+
+def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
+    """Return (code, session) as ERROR_INFO reports it, (0, 0) when the run may start.
+    stream is the StreamConfig of the block, None for pin mode."""
+    g = as_globals(run)
+    stream = stream if stream is not None and stream.source else None
 
     # Check global fields
     if g.sessions == 0 or g.sessions > params["NUM_SESSIONS"]:
@@ -144,12 +210,18 @@ def check(run, sessions, params, modes=RUNNABLE_MODES):
         return SE_PRE_ZERO, 0
     if g.se_post == 0:
         return SE_POST_ZERO, 0
+    if stream is not None:
+        code = check_stream_globals(g, stream, params)
+        if code != OK:
+            return code, 0
 
     # Check every session of the run in order
     if len(sessions) < g.sessions:
         raise ValueError(f"the run names {g.sessions} sessions, {len(sessions)} given")
     for index in range(g.sessions):
         code = check_session(sessions[index], params, modes, sessions)
+        if code == OK and stream is not None:
+            code = check_stream_session(g, sessions, index, stream, params)
         if code != OK:
             return code, index
     return OK, 0
@@ -161,3 +233,8 @@ def check_cycles(run, sessions):
     count = min(g.sessions, len(sessions))
     reruns = sum(1 for s in sessions[:count] if as_session(s).mode == MODE_RERUN)
     return CHECK_CYCLES_BASE + CHECK_CYCLES_SESSION * g.sessions + CHECK_CYCLES_RERUN * reruns
+
+
+def stream_check_cycles(params):
+    """Most cycles that the check of a stream run may take: it ends before test entry."""
+    return STREAM_ENTRY_UNIT * (params["NUM_SESSIONS"] + 1)

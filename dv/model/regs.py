@@ -63,6 +63,15 @@ GOLDEN_BASE = 0x4000
 MEM_BASE = 0x6000
 MEM_STRIDE = 0x20
 
+# Stream window
+STREAM_BASE = 0x7000
+STREAM_CTRL = 0x7000
+STREAM_NODE = 0x7004
+STREAM_STATUS = 0x7008
+STREAM_RX_COUNT = 0x700C
+STREAM_TX_COUNT = 0x7010
+STREAM_END = 0x7014
+
 # Memory result window words
 MEM_STATUS = 0x00
 MEM_FIRST_FAIL = 0x04
@@ -86,8 +95,9 @@ STICKY_TIMEOUT = 1 << 3
 STICKY_CONFIG_ERROR = 1 << 4
 STICKY_HANDSHAKE_TIMEOUT = 1 << 5
 STICKY_MEM_REPAIRED = 1 << 6
-STICKY_MASK = 0x7F
-STICKY_WIDTH = 7
+STICKY_STREAM_ERROR = 1 << 7
+STICKY_MASK = 0xFF
+STICKY_WIDTH = 8
 
 # STATUS fields
 STATUS_BUSY = 1 << 0
@@ -104,6 +114,20 @@ ABORT_NONE = 0
 ABORT_KEY_SOURCE = 1
 ABORT_TAP_RESET = 2
 ABORT_TIMEOUT = 3
+ABORT_STREAM_ERROR = 4
+
+# STREAM_CTRL, STREAM_NODE and STREAM_STATUS fields
+STREAM_SOURCE = 1 << 0
+STREAM_NODE_ENABLE = 1 << 1
+STREAM_RX_ENABLE = 1 << 0
+STREAM_TX_ENABLE = 1 << 1
+STREAM_PACKET_LSB = 8
+STREAM_OFFSET_LSB = 16
+STREAM_OFFSET_WIDTH = 13
+STREAM_OVERRUN = 1 << 0
+STREAM_IN_STEP = 1 << 1
+STREAM_NODE_ON = 1 << 2
+STREAM_COUNT_WIDTH = 24
 
 MODE_BIST = 0
 MODE_TOPUP = 1
@@ -166,7 +190,7 @@ def _param_words(params):
 
 def _param4_word(params):
     return _memory_param(params, "NUM_MEMS") | _memory_param(params, "MBIST_ADDR_WIDTH") << 8 \
-        | _memory_param(params, "MBIST_PIPE") << 16
+        | _memory_param(params, "MBIST_PIPE") << 16 | params.get("SSN_WIDTH", 8) << 24
 
 
 def _memory_param(params, name):
@@ -287,6 +311,10 @@ def lookup(address, params):
             return None
         return Register(f"SESSION{session}.{kind}{word}", RW, 0, bits(min(32, points)), session)
 
+    # Stream window
+    if address >= STREAM_BASE:
+        return STREAM_REGISTERS.get(address)
+
     # Memory result windows
     if address >= MEM_BASE:
         memory, offset = divmod(address - MEM_BASE, MEM_STRIDE)
@@ -307,6 +335,17 @@ def lookup(address, params):
     half = "LO" if offset == 0 else "HI"
     writable = bits(min(32, width)) if offset == 0 else bits(max(0, width - 32))
     return Register(f"GOLDEN{entry}_{half}", RW, None, writable, entry)
+
+
+STREAM_REGISTERS = {
+    STREAM_CTRL: Register("STREAM_CTRL", RW, 0, STREAM_SOURCE | STREAM_NODE_ENABLE),
+    STREAM_NODE: Register("STREAM_NODE", RW, 0, STREAM_RX_ENABLE | STREAM_TX_ENABLE
+                          | bits(8) << STREAM_PACKET_LSB
+                          | bits(STREAM_OFFSET_WIDTH) << STREAM_OFFSET_LSB),
+    STREAM_STATUS: Register("STREAM_STATUS", RO, 0, 0),
+    STREAM_RX_COUNT: Register("STREAM_RX_COUNT", RO, 0, 0),
+    STREAM_TX_COUNT: Register("STREAM_TX_COUNT", RO, 0, 0),
+}
 
 
 def in_golden_window(address):
@@ -534,8 +573,51 @@ def result_address(session, offset=0):
 
 
 def error_info_word(code, session, abort_source):
-    return (code & 0xFF) | (session & 7) << 8 | (abort_source & 3) << 12
+    return (code & 0xFF) | (session & 7) << 8 | (abort_source & 7) << 12
 
 
 def decode_error_info(word):
-    return {"code": word & 0xFF, "session": (word >> 8) & 7, "abort_source": (word >> 12) & 3}
+    return {"code": word & 0xFF, "session": (word >> 8) & 7, "abort_source": (word >> 12) & 7}
+
+
+# Stream configuration
+
+
+@dataclass
+class StreamConfig:
+    """STREAM_CTRL and STREAM_NODE in field units, with the node's overrun flag."""
+
+    source: int = 0
+    node_enable: int = 0
+    receive: int = 0
+    transmit: int = 0
+    packet_cycles: int = 1
+    offset: int = 0
+    overrun: int = 0
+
+    @property
+    def stream_mode(self):
+        return bool(self.source)
+
+    def ctrl_word(self):
+        return (self.source & 1) | (self.node_enable & 1) << 1
+
+    def node_word(self):
+        if not 1 <= self.packet_cycles <= 256:
+            raise ValueError(f"PACKET_CYCLES must be 1 to 256, got {self.packet_cycles}")
+        return (self.receive & 1) | (self.transmit & 1) << 1 \
+            | (self.packet_cycles - 1) << STREAM_PACKET_LSB \
+            | (self.offset & bits(STREAM_OFFSET_WIDTH)) << STREAM_OFFSET_LSB
+
+    @classmethod
+    def from_words(cls, ctrl, node, status=0):
+        return cls(source=ctrl & 1, node_enable=(ctrl >> 1) & 1, receive=node & 1,
+                   transmit=(node >> 1) & 1,
+                   packet_cycles=_field(node, STREAM_PACKET_LSB, 8) + 1,
+                   offset=_field(node, STREAM_OFFSET_LSB, STREAM_OFFSET_WIDTH),
+                   overrun=status & STREAM_OVERRUN)
+
+
+def stream_writes(stream):
+    """STREAM_NODE and then STREAM_CTRL, the order in which the node can be enabled."""
+    return [(STREAM_NODE, stream.node_word()), (STREAM_CTRL, stream.ctrl_word())]

@@ -42,8 +42,8 @@ def test_parameter_words():
     assert regs.lookup(0x0008, SMALL_BUILD).reset == 0x20200100
     assert regs.lookup(0x000C, SMALL_BUILD).reset == 0x00200804
     assert regs.lookup(0x0010, SMALL_BUILD).reset == 0x00100010
-    assert regs.lookup(0x0014, SMALL_BUILD).reset == 0x00010C04
-    assert regs.lookup(0x0014, LARGE_BUILD).reset == 0x00020E10
+    assert regs.lookup(0x0014, SMALL_BUILD).reset == 0x08010C04
+    assert regs.lookup(0x0014, LARGE_BUILD).reset == 0x08020E10
     assert regs.lookup(0x0004, LARGE_BUILD).reset == 0x08100200
     assert regs.lookup(0x000C, LARGE_BUILD).reset == 0x01002008
 
@@ -99,8 +99,8 @@ def test_memory_windows():
     assert regs.lookup(0x6000 + 0x20 * 15 + 0x1C, LARGE_BUILD).name == "MEM15.APPLIED_COLS"
     assert regs.lookup(0x6000 + 0x20 * 16, LARGE_BUILD) is None
     assert regs.lookup(0x5FFC, LARGE_BUILD) is None
-    assert regs.lookup(0x0030, p).writable == 0x7F
-    assert regs.lookup(0x002C, p).writable == 0x7F
+    assert regs.lookup(0x0030, p).writable == 0xFF
+    assert regs.lookup(0x002C, p).writable == 0xFF
     record = ResultRecord(ran=True, repaired=True)
     assert record.words()[0] == 0x9
     assert ResultRecord.from_words(record.words()) == record
