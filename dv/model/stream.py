@@ -41,15 +41,24 @@ STREAM_RUN_TIMING = {
     # from the end of one session's tail to the start of the next session's lead-in
     "gap": None,
 }
+TIMING_NAMES = {
+    "entry": "the test entry edge",
+    "entry_to_lead_in": "the start of the lead-in after test entry",
+    "lead_in": "the lead-in length",
+    "tail": "the tail",
+    "gap": "the gap between sessions",
+}
 
 
 def timing_entry(name):
     value = STREAM_RUN_TIMING[name]
     if value is None:
-        missing = [key for key, entry in STREAM_RUN_TIMING.items() if entry is None]
+        given = [TIMING_NAMES[key] for key, entry in STREAM_RUN_TIMING.items() if entry is not None]
+        missing = [TIMING_NAMES[key] for key, entry in STREAM_RUN_TIMING.items() if entry is None]
         raise StreamTimingIncomplete(
-            "the Stream run timing table of the interface specification gives only the test "
-            f"entry edge; the tester schedule also needs {', '.join(missing)}")
+            "the Stream run timing table of the interface specification is incomplete: it "
+            f"gives {', '.join(given)}, but the tester schedule also needs "
+            f"{', '.join(missing)}")
     return value
 
 

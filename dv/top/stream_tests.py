@@ -1,0 +1,1090 @@
+# Streaming scan tests on two dies
+
+import random
+import zlib
+
+import cocotb
+import pyuvm
+from cocotb.triggers import Combine, FallingEdge, RisingEdge, Timer
+from pyuvm import uvm_test
+
+from dv.model import config_check, regs, stream, timeline
+from dv.model.adapters import SweepCutAdapter
+from dv.model.cut_sim import SweepCutModel
+from dv.model.lbist_model import LbistModel
+from dv.model.regs import Globals, Session, StreamConfig
+from dv.top.builds import STREAM_BUILDS
+from dv.top.stream_env import PERIOD_PS, StreamEnv, now, value_of
+
+SIM_TIMEOUT_MS = 40
+POLL_CYCLES = 64
+ENABLE_LIMIT = 64
+TX_DRAIN_PACKETS = 16
+SHORT_INIT = 4
+
+# Pulse program of four capture slots: domain 0 in slots 0 and 1, domain 1 in 2 and 3
+FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
+
+
+# Configurations of the node
+
+
+def receive_only(offset=0):
+    return StreamConfig(source=1, node_enable=1, receive=1, offset=offset)
+
+
+def transmit_only(offset=0):
+    return StreamConfig(source=1, node_enable=1, transmit=1, offset=offset)
+
+
+def both_parts(offset=0):
+    return StreamConfig(source=1, node_enable=1, receive=1, transmit=1, offset=offset)
+
+
+def shared_packet(channels, width):
+    """Packet cycles of two parts side by side."""
+    return -(-2 * (channels + 1) // width)
+
+
+def topup_layout(channels, width):
+    """Both dies receive, die 0 at bit 0 and die 1 after it."""
+    return [receive_only(0), receive_only(channels + 1)], shared_packet(channels, width)
+
+
+def mixed_layout(channels, width):
+    """Die 0 transmits at bit 0, die 1 receives after it."""
+    return [transmit_only(0), receive_only(channels + 1)], shared_packet(channels, width)
+
+
+class RunPlan:
+    """What one die runs and what the model expects of it."""
+
+    def __init__(self, die, run, sessions, config, result):
+        self.die = die
+        self.run = run
+        self.sessions = sessions
+        self.config = config
+        self.result = result
+        self.start_edge = None
+        self.field = None
+        self.monitor = None
+        self.words = []
+        self.packets = []
+
+
+class StreamTest(uvm_test):
+    """Brings both dies out of reset and runs the scenario of a subclass."""
+
+    def build_phase(self):
+        self.build = STREAM_BUILDS[cocotb.plusargs["bdf_build"]]
+        self.params = self.build.params()
+        self.env = StreamEnv("env", self)
+        p = self.params
+        sweep = SweepCutModel(p["NUM_CHAINS"], p["MAX_CHAIN_LEN"], p["NUM_DOMAINS"],
+                              p["NUM_TP_CTRL"], p["NUM_TP_OBS"], self.build.cut_unequal,
+                              self.build.cut_x_cell)
+        self.cut_model = SweepCutAdapter(sweep)
+        self.model = LbistModel({**p, **self.cut_model.model_params()})
+        self.rng = random.Random(zlib.crc32(type(self).__name__.encode()))
+        self.failures = []
+        self.channels = p["NUM_CHANNELS"]
+        self.width = p["SSN_WIDTH"]
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.env.bring_up()
+        self.progress(f"{type(self).__name__} on the {self.build.name} build, "
+                      f"{self.width} lanes, {self.channels} channels")
+        try:
+            await self.scenario()
+        except stream.StreamTimingIncomplete as error:
+            self.fail(str(error))
+        self.progress(f"{type(self).__name__} finished with {len(self.failures)} failures")
+        self.drop_objection()
+
+    def check_phase(self):
+        assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[0]}"
+
+    async def scenario(self):
+        raise NotImplementedError
+
+    # Reporting
+
+    def progress(self, message):
+        self.logger.info(message)
+
+    def fail(self, message):
+        if len(self.failures) < 40:
+            self.logger.error(message)
+        self.failures.append(message)
+
+    def expect(self, condition, message):
+        if not condition:
+            self.fail(message)
+        return condition
+
+    # Configuration
+
+    def die(self, index):
+        return self.env.dies[index]
+
+    def all_domains(self):
+        return (1 << self.params["NUM_DOMAINS"]) - 1
+
+    def seeds(self):
+        width = self.params["PRPG_WIDTH"]
+        return [self.rng.getrandbits(width) | 1 for _ in range(self.params["NUM_SEEDS"])]
+
+    def random_words(self, run, session):
+        count = self.model.init_eff(run, session) + self.params["MAX_CHAIN_LEN"]
+        return [[self.rng.getrandbits(self.channels) for _ in range(count)]
+                for _ in range(session.patterns + 1)]
+
+    def topup(self, run, patterns, init=0, checkpoint=0, **fields):
+        values = dict(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=patterns,
+                      init=init, checkpoint=checkpoint, dynamic_masking=1, **FOUR_SLOTS)
+        values.update(fields)
+        session = Session(**values)
+        session.channel_words = self.random_words(run, session)
+        return session
+
+    def bist(self, patterns, **fields):
+        values = dict(domains=self.all_domains(), patterns=patterns, checkpoint=2, reseed=2,
+                      **FOUR_SLOTS)
+        values.update(fields)
+        return Session(**values)
+
+    def rerun_sessions(self, target_patterns=4, interval=0):
+        """A re-run in session 0 of an interval of a BIST session in entry 1."""
+        return [Session(mode=regs.MODE_RERUN, diag_session=1, diag_interval=interval),
+                self.bist(target_patterns)]
+
+    def with_goldens(self, run, sessions):
+        run.goldens = self.model.goldens_for(run, sessions, self.cut_model)
+        return run
+
+    def plan(self, die, run, sessions, config, abort=None, overrun=False, prior=None):
+        result = stream.stream_run(self.model, run, sessions, self.cut_model, config, abort=abort,
+                                   overrun=overrun, prior=prior)
+        return RunPlan(die, run, sessions, config, result)
+
+    async def program(self, die, run, sessions):
+        writes = regs.global_writes(run, self.params)
+        for index, session in enumerate(sessions[:self.params["NUM_SESSIONS"]]):
+            writes += regs.session_writes(session, index, self.params)
+        await self.die(die).apb.write_all(writes)
+
+    # Stream control
+
+    def packet_format(self, packet_cycles):
+        return stream.PacketFormat(self.width, packet_cycles)
+
+    async def disable_nodes(self):
+        for die in self.env.dies:
+            await die.apb.write(regs.STREAM_CTRL, 0)
+        self.env.bus.stop_stream()
+        await Timer(8 * PERIOD_PS, unit="ps")
+
+    async def enable_stream(self, configs, packet_cycles):
+        """Enable the nodes of both dies and sync the stream. configs holds one StreamConfig
+        per die, None for a die whose node stays off. Returns the monitors of the out parts."""
+        await self.disable_nodes()
+        for index, config in enumerate(configs):
+            if config is None:
+                continue
+            config.packet_cycles = packet_cycles
+            await self.die(index).apb.write_all(regs.stream_writes(config))
+        for index, config in enumerate(configs):
+            if config is None or not config.node_enable:
+                continue
+            for _ in range(ENABLE_LIMIT):
+                status = await self.die(index).apb.read(regs.STREAM_STATUS)
+                if status & regs.STREAM_NODE_ON:
+                    break
+            else:
+                raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
+        await Timer(8 * PERIOD_PS, unit="ps")
+        packet_format = self.packet_format(packet_cycles)
+        monitors = {}
+        for index, config in enumerate(configs):
+            if config is not None and config.transmit:
+                monitors[index] = stream.OutPartMonitor(
+                    packet_format, stream.Field.of(config, self.channels))
+        self.env.bus.start_stream(packet_format, list(monitors.values()))
+        await Timer(4 * PERIOD_PS, unit="ps")
+        for index, config in enumerate(configs):
+            if config is not None and config.node_enable:
+                status = await self.die(index).apb.read(regs.STREAM_STATUS)
+                self.expect(status & regs.STREAM_IN_STEP,
+                            f"die {index}: not in step after the sync, STREAM_STATUS {status:#x}")
+        return monitors
+
+    def schedule(self, plan, words, take_edges=None):
+        """Put a run's words on the bus on the tester schedule from its START edge."""
+        field = stream.Field.of(plan.config, self.channels)
+        packet_format = self.env.bus.format
+        write_edge = self.env.write_edge(plan.die, field, packet_format, plan.start_edge)
+        first = self.env.next_packet()
+        if take_edges is None:
+            packets = stream.early_schedule(len(words), write_edge, first)
+        else:
+            packets = stream.tester_schedule(take_edges, write_edge, first, len(words))
+            margins = stream.schedule_margins(take_edges[:len(words)],
+                                              [write_edge(packet) for packet in packets])
+            self.expect(margins.ok, f"die {plan.die}: the tester schedule breaks its own "
+                        f"margins: late words {margins.late[:4]}, {margins.most_held} held")
+        self.env.bus.builder.put_schedule(field, packets, words)
+        plan.words, plan.packets = words, packets
+        self.progress(f"die {plan.die}: {len(words)} words in packets {packets[:1]} to "
+                      f"{packets[-1:]} from START at edge {plan.start_edge}")
+
+    # Runs
+
+    async def start(self, plan):
+        transfer = await self.die(plan.die).apb.write(regs.CTRL, regs.START_KEY)
+        self.expect(not transfer.pslverr, f"die {plan.die}: START was refused")
+        plan.start_edge = transfer.complete_edge
+        return plan.start_edge
+
+    async def wait_idle(self, die_index, limit_cycles):
+        die = self.die(die_index)
+        deadline = die.clock.edge + limit_cycles
+        while True:
+            if not die.logs["cut_test_mode"].value_at(now()):
+                status = await die.apb.read(regs.STATUS)
+                if not status & regs.STATUS_BUSY:
+                    return die.clock.edge
+            if die.clock.edge > deadline:
+                raise AssertionError(f"die {die_index} is still busy after {limit_cycles} cycles")
+            await Timer(POLL_CYCLES * PERIOD_PS, unit="ps")
+
+    def run_cycles(self, run, sessions, config):
+        total = config_check.STREAM_ENTRY_UNIT * (self.params["NUM_SESSIONS"] + 1) + 400
+        for session in sessions[:run.sessions]:
+            load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+            total += (session.patterns + 2) * load_timeline.period + 64 \
+                + stream.LEAD_PACKETS * config.packet_cycles
+            if session.mode == regs.MODE_RERUN:
+                total += 8 * (timeline.raw_unload_length(self.params) * max(
+                    config.packet_cycles, load_timeline.div) + load_timeline.period) * 16
+        return total
+
+    async def check_results(self, plan, label):
+        """STICKY, ERROR_INFO and every result record against the model."""
+        apb = self.die(plan.die).apb
+        result = plan.result
+        sticky = await apb.read(regs.STICKY)
+        self.expect(sticky == result.sticky, f"{label}: STICKY {sticky:#x}, expected "
+                    f"{result.sticky:#x}")
+        error_info = await apb.read(regs.ERROR_INFO)
+        self.expect(error_info == result.error_info, f"{label}: ERROR_INFO {error_info:#x}, "
+                    f"expected {result.error_info:#x}")
+        for session in range(self.params["NUM_SESSIONS"]):
+            expected = result.records[session].words()
+            for word in range(8):
+                value = await apb.read(regs.result_address(session, 4 * word))
+                self.expect(value == expected[word], f"{label}: session {session} record word "
+                            f"{word} is {value:#x}, expected {expected[word]:#x}")
+        await apb.write(regs.STICKY, regs.STICKY_MASK)
+
+    async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
+        apb = self.die(plan.die).apb
+        status = await apb.read(regs.STREAM_STATUS)
+        expected = regs.STREAM_IN_STEP | regs.STREAM_NODE_ON | (regs.STREAM_OVERRUN if overrun else 0)
+        self.expect(status == expected, f"{label}: STREAM_STATUS {status:#x}, expected {expected:#x}")
+        if rx is not None:
+            count = await apb.read(regs.STREAM_RX_COUNT)
+            self.expect(count == rx, f"{label}: STREAM_RX_COUNT {count}, expected {rx}")
+        if tx is not None:
+            count = await apb.read(regs.STREAM_TX_COUNT)
+            self.expect(count == tx, f"{label}: STREAM_TX_COUNT {count}, expected {tx}")
+
+    def check_quiet_channels(self, plan, label):
+        """chan_out and chan_strobe stay low in stream mode."""
+        die = self.die(plan.die)
+        since = die.clock.edge_time(plan.start_edge)
+        for name in ("chan_out", "chan_strobe"):
+            high = die.logs[name].high_since(since)
+            self.expect(not high, f"{label}: {name} went high at {high[:3]} ps in stream mode")
+
+    def test_pulses(self, die, domain, after_edge):
+        """cut_clk pulses of one domain while cut_test_mode is high, because the gates are open
+        and every domain follows clk outside test mode."""
+        mode = die.logs["cut_test_mode"]
+        rises = mode.bit_rises(0, after_edge)
+        if not rises:
+            return []
+        since = die.clock.edge_time(rises[0])
+        falls = [die.clock.cycle_at(t) for t, value in mode.changes if t > since and not value]
+        end = falls[0] if falls else None
+        return [edge for edge in die.logs["cut_clk"].bit_rises(domain, rises[0] + 1)
+                if end is None or edge < end]
+
+    def check_pulses(self, plan, label, session_index=0, last_load=None, last_window=False,
+                     shift_pulses=None):
+        """Every cut_clk pulse of every domain against the pin-mode timeline of the session,
+        counted from its first pulse. shift_pulses gives the pulses of a load cut short by a
+        wait instead."""
+        die = self.die(plan.die)
+        session = plan.sessions[session_index]
+        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, self.params)
+        origin = None
+        for domain in range(self.params["NUM_DOMAINS"]):
+            observed = self.test_pulses(die, domain, plan.start_edge)
+            if shift_pulses is not None:
+                expected = [load_timeline.shift_pulse(t) for t in range(shift_pulses)]
+            else:
+                expected = timeline.session_clock_edges(load_timeline, session.patterns, domain,
+                                                        last_load, last_window)
+            if not observed or not expected:
+                self.expect(len(observed) == len(expected), f"{label}: domain {domain} pulsed "
+                            f"{len(observed)} times, expected {len(expected)}")
+                continue
+            origin = observed[0] if origin is None else origin
+            relative = [edge - origin for edge in observed]
+            if relative != expected:
+                first = next((i for i, (a, b) in enumerate(zip(relative, expected)) if a != b),
+                             min(len(relative), len(expected)))
+                self.fail(f"{label}: domain {domain} has {len(relative)} pulses, expected "
+                          f"{len(expected)}; first difference at pulse {first}: "
+                          f"{relative[first:first + 3]} against {expected[first:first + 3]}")
+        return origin
+
+    def check_first_pulse(self, plan, origin, label):
+        """P(0) of the first session at the edge that the stream run timing gives."""
+        run_timeline = stream.StreamRunTimeline(plan.run, plan.sessions, self.params, plan.config)
+        expected = plan.start_edge + run_timeline.first_pulses()[0]
+        self.expect(origin == expected, f"{label}: first shift pulse at edge {origin}, the "
+                    f"stream run timing gives {expected}")
+
+    def check_raw(self, plan, monitor, label, complete=True):
+        """Every raw word against the model, in order."""
+        expected = []
+        for outcome in plan.result.sessions:
+            if outcome.trace is not None and hasattr(outcome.trace, "raw_streams"):
+                expected += stream.raw_words(outcome.trace, self.channels)
+        observed = monitor.words
+        wrong = [index for index, (a, b) in enumerate(zip(observed, expected)) if a != b]
+        self.expect(not wrong, f"{label}: raw word {wrong[:1]} of {len(observed)} is "
+                    f"{[hex(observed[i]) for i in wrong[:3]]}, expected "
+                    f"{[hex(expected[i]) for i in wrong[:3]]}")
+        if complete:
+            self.expect(len(observed) == len(expected), f"{label}: {len(observed)} raw words "
+                        f"received, expected {len(expected)}")
+        self.progress(f"{label}: {min(len(observed), len(expected))} raw words compared")
+        return expected
+
+    async def run_plans(self, plans, label, take_edges=None, early=False):
+        """Program and start every plan, put its words on the schedule, wait for the end."""
+        for plan in plans:
+            await self.program(plan.die, plan.run, plan.sessions)
+
+        async def one(plan):
+            await self.start(plan)
+            words = stream.topup_words(self.model, plan.run, plan.sessions)
+            if words:
+                edges = None if early else take_edges[plan.die]
+                self.schedule(plan, words, edges)
+            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config))
+
+        await Combine(*[cocotb.start_soon(one(plan)) for plan in plans])
+        self.progress(f"{label}: {len(plans)} runs ended")
+
+    def take_edges(self, plan):
+        return stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
+                                        plan.config).take_edges()
+
+    async def wait_change(self, die, name, after_edge, rising=True, bit=0, limit=20000):
+        """Edge at which one bit of a logged signal first rose (or fell) after an edge."""
+        log = die.logs[name]
+        deadline = die.clock.edge + limit
+        since = die.clock.edge_time(after_edge)
+        while die.clock.edge < deadline:
+            previous = log.value_at(since - 1)
+            for time_ps, value in log.changes:
+                if time_ps < since:
+                    continue
+                old, new = (previous >> bit) & 1, (value >> bit) & 1
+                previous = value
+                if old != new and new == int(rising):
+                    return die.clock.cycle_at(time_ps)
+            await Timer(PERIOD_PS, unit="ps")
+        raise AssertionError(f"{name}[{bit}] did not {'rise' if rising else 'fall'} within "
+                             f"{limit} cycles")
+
+    async def clear_sticky(self, die_index):
+        await self.die(die_index).apb.write(regs.STICKY, regs.STICKY_MASK)
+
+
+# Top-up
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamTopUpTest(StreamTest):
+    """Top-up sessions on both dies at once, at every DIV that the bandwidth rule accepts,
+    signed against the model with pin-mode pulses and no overrun or stall."""
+
+    LONG_PATTERNS = 240
+
+    async def scenario(self):
+        # Short sessions whose words all fit the margin, scheduled without T_k
+        await self.short_sessions()
+
+        # Long sessions on the full schedule
+        divs = self.accepted_divs(0)
+        self.progress(f"DIV {[regs.DIV_VALUES[d] for d in divs]} accepted at the default INIT")
+        for div_sel in divs:
+            patterns = self.LONG_PATTERNS if div_sel == divs[0] else 24
+            await self.both_dies(div_sel, patterns)
+
+    def accepted_divs(self, init):
+        """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        config = StreamConfig(**{**vars(configs[1]), "packet_cycles": packet_cycles})
+        accepted = []
+        for div_sel in (0, 1, 2):
+            run = Globals(sessions=1, div_sel=div_sel, timeout=1)
+            session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
+                              init=init, **FOUR_SLOTS)
+            if config_check.bandwidth_ok(run, session, config, self.params) \
+                    and config_check.field_fits(config, self.params):
+                accepted.append(div_sel)
+        return accepted
+
+    def short_patterns(self, run, init):
+        """Most patterns of a session whose words all fit the first 24 of the schedule."""
+        per_load = self.model.init_eff(run, Session(mode=regs.MODE_TOPUP, init=init)) \
+            + self.params["MAX_CHAIN_LEN"]
+        return stream.AHEAD_WORDS // per_load - 1
+
+    async def short_sessions(self):
+        init = SHORT_INIT
+        for div_sel in self.accepted_divs(SHORT_INIT):
+            run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=64)
+            patterns = self.short_patterns(run, init)
+            if patterns < 1:
+                self.progress(f"DIV {run.div}: a short session does not fit 24 words")
+                continue
+            label = f"short top-up at DIV {run.div}"
+            configs, packet_cycles = topup_layout(self.channels, self.width)
+            plans = []
+            for die in range(2):
+                session = self.topup(run, patterns, init=init, checkpoint=1)
+                sessions = [session]
+                self.with_goldens(run, sessions)
+                plans.append(self.plan(die, run, sessions, configs[die]))
+            await self.enable_stream(configs, packet_cycles)
+            await self.run_plans(plans, label, early=True)
+            await self.check_topup(plans, label)
+
+    async def both_dies(self, div_sel, patterns):
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
+        label = f"top-up of {patterns} patterns at DIV {run.div}"
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        plans = []
+        for die in range(2):
+            session = self.topup(run, patterns, checkpoint=patterns // 4 or 1)
+            sessions = [session]
+            self.with_goldens(run, sessions)
+            plans.append(self.plan(die, run, sessions, configs[die]))
+        edges = {plan.die: self.take_edges(plan) for plan in plans}
+        await self.enable_stream(configs, packet_cycles)
+        await self.run_plans(plans, label, take_edges=edges)
+        origins = await self.check_topup(plans, label)
+        for plan, origin in zip(plans, origins):
+            if origin is not None:
+                self.check_first_pulse(plan, origin, f"{label}, die {plan.die}")
+
+    async def check_topup(self, plans, label):
+        origins = []
+        for plan in plans:
+            die_label = f"{label}, die {plan.die}"
+            self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
+                        f"with code {plan.result.error_code}")
+            origins.append(self.check_pulses(plan, die_label))
+            self.check_quiet_channels(plan, die_label)
+            await self.check_results(plan, die_label)
+            await self.check_stream_status(plan, die_label, rx=len(plan.words), tx=0)
+        self.progress(f"{label}: signatures, pulses and word counts checked on both dies")
+        return origins
+
+
+# Diagnostic re-run
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamRerunTest(StreamTest):
+    """Raw unload of a re-run on die 0, alone and then beside a top-up session on die 1."""
+
+    async def scenario(self):
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = self.rerun_sessions()
+
+        # Re-run alone, die 1 passing the bus through with its node off
+        field_bits = self.channels + 1
+        packet_cycles = -(-field_bits // self.width)
+        plan = self.plan(0, run, sessions, transmit_only())
+        monitors = await self.enable_stream([plan.config, None], packet_cycles)
+        await self.run_plans([plan], "re-run alone", early=True)
+        await Timer(64 * PERIOD_PS, unit="ps")
+        expected = self.check_raw(plan, monitors[0], "re-run alone")
+        await self.check_results(plan, "re-run alone")
+        await self.check_stream_status(plan, "re-run alone", rx=0, tx=len(expected))
+        self.check_quiet_channels(plan, "re-run alone")
+
+        # Re-run on die 0 beside top-up on die 1
+        configs, packet_cycles = mixed_layout(self.channels, self.width)
+        rerun = self.plan(0, run, sessions, configs[0])
+        topup_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        topup_sessions = [self.topup(topup_run, 16, checkpoint=4)]
+        self.with_goldens(topup_run, topup_sessions)
+        topup = self.plan(1, topup_run, topup_sessions, configs[1])
+        edges = {1: self.take_edges(topup)}
+        monitors = await self.enable_stream(configs, packet_cycles)
+        await self.run_plans([rerun, topup], "re-run beside top-up", take_edges=edges)
+        await Timer(64 * PERIOD_PS, unit="ps")
+        expected = self.check_raw(rerun, monitors[0], "re-run beside top-up")
+        await self.check_results(rerun, "re-run beside top-up, die 0")
+        await self.check_stream_status(rerun, "re-run beside top-up, die 0", tx=len(expected))
+        self.check_pulses(topup, "re-run beside top-up, die 1")
+        await self.check_results(topup, "re-run beside top-up, die 1")
+        await self.check_stream_status(topup, "re-run beside top-up, die 1",
+                                       rx=len(topup.words))
+
+
+# Aborts
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamAbortTest(StreamTest):
+    """ABORT and timeout in an INIT wait inside the capture window, in a load wait and in a
+    raw-unload wait, then a retry with stale words in flight."""
+
+    WITHHELD_SLICE = 5
+
+    async def scenario(self):
+        for source in ("key", "timeout"):
+            await self.init_wait(source)
+        for source in ("key", "timeout"):
+            await self.load_wait(source)
+        for source in ("key", "timeout"):
+            await self.raw_wait(source)
+        await self.retry()
+
+    def init_split(self, run, session):
+        """Words up to an INIT word of window 0 whose edge falls on a capture slot."""
+        load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+        slots = [load_timeline.capture_slot(k) for k in range(load_timeline.nslot)]
+        init_edges = load_timeline.topup_init_edges()
+        inside = [i for i, edge in enumerate(init_edges) if slots[0] <= edge < slots[-1]]
+        if not inside:
+            raise AssertionError(f"no INIT step of window 0 falls on a capture slot: INIT at "
+                                 f"{init_edges}, slots at {slots}")
+        per_load = len(load_timeline.channel_edges())
+        return per_load + inside[0], load_timeline
+
+    async def init_wait(self, source):
+        label = f"{source} in an INIT wait"
+        timeout = 1 if source == "timeout" else 0xFFFF
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        sent, load_timeline = self.init_split(run, sessions[0])
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, 0, source))
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        words = stream.topup_words(self.model, run, sessions)[:sent]
+        self.schedule(plan, words)
+
+        # ABORT once window 0 has begun, while the INIT word after the last one sent waits
+        die = self.die(0)
+        if source == "key":
+            w0 = await self.wait_change(die, "cut_se", plan.start_edge, rising=False)
+            transfer = await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+            pending = (transfer.complete_edge, transfer.complete_edge + 2)
+            self.progress(f"{label}: ABORT accepted at edge {transfer.complete_edge}, W0 at {w0}")
+        else:
+            expiry = plan.start_edge + 1024 * timeout
+            pending = (expiry, expiry)
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, last_load=0, last_window=True)
+        self.check_exit(plan, label, load_timeline, pending)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=sent)
+
+    def check_exit(self, plan, label, load_timeline, pending):
+        """The exit request follows the later of the window's SE_POST and the abort."""
+        die = self.die(plan.die)
+        se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
+                    if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        if not se_falls or not requests:
+            self.fail(f"{label}: no window ({se_falls[:1]}) or no exit request ({requests[:1]})")
+            return
+        w0 = se_falls[0]
+        done = w0 + load_timeline.se_pre + load_timeline.nslot + load_timeline.se_post
+        low, high = max(done, pending[0]) + 1, max(done, pending[1]) + 3
+        self.expect(low <= requests[0] <= high, f"{label}: rst_req rose at edge {requests[0]}, "
+                    f"expected {low} to {high} (W0 {w0}, abort pending from {pending[0]} to "
+                    f"{pending[1]})")
+
+    async def load_wait(self, source):
+        label = f"{source} in a load wait"
+        timeout = 1 if source == "timeout" else 0xFFFF
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        init = self.model.init_eff(run, sessions[0])
+        sent = init + self.WITHHELD_SLICE
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, source))
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:sent])
+        die = self.die(0)
+        if source == "key":
+            pulses = 0
+            while pulses < self.WITHHELD_SLICE:
+                await Timer(16 * PERIOD_PS, unit="ps")
+                pulses = len(self.test_pulses(die, 0, plan.start_edge))
+            await Timer(32 * PERIOD_PS, unit="ps")
+            await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=sent)
+
+    async def raw_wait(self, source):
+        """A re-run with PACKET_CYCLES above DIV waits on the transmit FIFO."""
+        label = f"{source} in a raw-unload wait"
+        timeout = 1 if source == "timeout" else 0xFFFF
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
+        sessions = self.rerun_sessions()
+        packet_cycles = 16
+        config = transmit_only()
+        unload = timeline.raw_unload_length(self.params)
+        die = self.die(0)
+        monitors = await self.enable_stream([config, None], packet_cycles)
+        await self.program(0, run, sessions)
+        plan = self.plan(0, run, sessions, config)
+        await self.start(plan)
+        seen = None
+        if source == "key":
+            while len(monitors[0].words) < 12:
+                await Timer(32 * PERIOD_PS, unit="ps")
+            await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+            seen = len(monitors[0].words)
+        await self.wait_idle(0, 8192)
+        await Timer(TX_DRAIN_PACKETS * packet_cycles * PERIOD_PS, unit="ps")
+
+        # Every word on the bus is the next raw word of the whole re-run
+        pushed = await die.apb.read(regs.STREAM_TX_COUNT)
+        self.check_raw(plan, monitors[0], label, complete=False)
+        self.expect(len(monitors[0].words) == pushed, f"{label}: {len(monitors[0].words)} raw "
+                    f"words on the bus, {pushed} put into the transmit FIFO")
+        if seen is not None:
+            self.expect(pushed <= seen + stream.TX_DEPTH + 2, f"{label}: {pushed} words put "
+                        f"after ABORT, {seen} were on the bus when it was accepted")
+        self.expect(pushed % unload != 0, f"{label}: {pushed} words, a whole number of raw "
+                    "unloads, so the abort did not stop one")
+
+        # The interrupted pattern is neither complete nor counted
+        plan.result = stream.stream_run(self.model, run, sessions, self.cut_model, config,
+                                        abort=(0, pushed // unload - 1, source))
+        await self.check_results(plan, label)
+
+    async def retry(self):
+        """A run aborted in a load wait, stale words in the receive FIFO, and the run again."""
+        label = "retry after an abort"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        words = stream.topup_words(self.model, run, sessions)
+        init = self.model.init_eff(run, sessions[0])
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "key"))
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        self.schedule(plan, words[:init + self.WITHHELD_SLICE])
+        die = self.die(0)
+        while len(self.test_pulses(die, 0, plan.start_edge)) < self.WITHHELD_SLICE:
+            await Timer(16 * PERIOD_PS, unit="ps")
+        await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+        await self.wait_idle(0, 4096)
+        await self.check_results(plan, f"{label}, aborted run")
+
+        # Stale words of the aborted run reach the receive FIFO before START
+        stale = words[init + self.WITHHELD_SLICE:init + self.WITHHELD_SLICE + 8]
+        field = stream.Field.of(plan.config, self.channels)
+        first = self.env.next_packet()
+        self.env.bus.builder.put_schedule(field, range(first, first + len(stale)), stale)
+        await Timer((len(stale) + 16) * PERIOD_PS, unit="ps")
+        retry = self.plan(0, run, sessions, plan.config)
+        edges = {0: self.take_edges(retry)}
+        await self.run_plans([retry], label, take_edges=edges)
+        self.check_pulses(retry, label)
+        await self.check_results(retry, label)
+        await self.check_stream_status(retry, label, rx=len(words))
+
+
+# Configuration and registers
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamConfigTest(StreamTest):
+    """START refused with codes 19 to 24, each with nothing started."""
+
+    async def scenario(self):
+        run = Globals(sessions=2, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        topup = self.topup(run, 2)
+        rerun = self.rerun_sessions()
+        width = self.width
+        field_bits = self.channels + 1
+        fits = -(-2 * field_bits // width)
+        cases = [
+            ("timeout off", Globals(sessions=1, div_sel=0, timeout=0), [topup],
+             receive_only(), fits),
+            ("field past the end", run, [topup, topup],
+             receive_only(offset=fits * width - field_bits + 1), fits),
+            ("node off for top-up", run, [topup, topup],
+             StreamConfig(source=1, node_enable=0, receive=1), fits),
+            ("receive part off", run, [topup, topup], transmit_only(), fits),
+            ("node off for re-run", Globals(sessions=1, div_sel=0, timeout=0xFFFF, seeds=self.seeds()),
+             rerun, StreamConfig(source=1, node_enable=0, transmit=1), fits),
+            ("transmit part off", Globals(sessions=1, div_sel=0, timeout=0xFFFF, seeds=self.seeds()),
+             rerun, receive_only(), fits),
+            ("bandwidth, PACKET_CYCLES above DIV", run, [topup, topup], receive_only(), 3),
+            ("bandwidth, INIT above 16", run, [self.bist(2), self.topup(run, 2, init=17)],
+             receive_only(), 1),
+            ("re-run slower than DIV before top-up", Globals(sessions=2, div_sel=0, timeout=0xFFFF,
+                                                             seeds=self.seeds()),
+             [Session(mode=regs.MODE_RERUN, diag_session=2, diag_interval=0), topup,
+              self.bist(4)], both_parts(), 4),
+        ]
+        for label, case_run, sessions, config, packet_cycles in cases:
+            await self.refused(label, case_run, sessions, config, packet_cycles)
+        await self.overrun_refusal(run, [topup, topup])
+
+    async def refused(self, label, run, sessions, config, packet_cycles):
+        config.packet_cycles = packet_cycles
+        plan = self.plan(0, run, sessions, config)
+        code = plan.result.error_code
+        if not self.expect(code != 0, f"{label}: the model accepts the run"):
+            return
+        await self.disable_nodes()
+        await self.die(0).apb.write_all(regs.stream_writes(config))
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        await self.wait_idle(0, 1024)
+        requests = self.die(0).logs["rst_req"].bit_rises(0, plan.start_edge)
+        entered = self.die(0).logs["cut_test_mode"].high_since(self.die(0).clock.edge_time(plan.start_edge))
+        self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
+        self.progress(f"{label}: expecting code {code} in session {plan.result.error_session}")
+        await self.check_results(plan, label)
+
+    async def overrun_refusal(self, run, sessions):
+        """Words sent in pin mode with nobody taking them overrun the receive FIFO."""
+        label = "overrun flag set"
+        config = StreamConfig(source=0, node_enable=1, receive=1, packet_cycles=1)
+        await self.enable_stream([config, None], 1)
+        field = stream.Field.of(config, self.channels)
+        first = self.env.next_packet()
+        words = [self.rng.getrandbits(self.channels) for _ in range(stream.RX_DEPTH + 8)]
+        self.env.bus.builder.put_schedule(field, range(first, first + len(words)), words)
+        await Timer((len(words) + 16) * PERIOD_PS, unit="ps")
+        apb = self.die(0).apb
+        status = await apb.read(regs.STREAM_STATUS)
+        self.expect(status & regs.STREAM_OVERRUN, f"{label}: STREAM_STATUS {status:#x} after "
+                    f"{len(words)} words with no run")
+        sticky = await apb.read(regs.STICKY)
+        self.expect(sticky == regs.STICKY_STREAM_ERROR, f"{label}: STICKY {sticky:#x} in pin "
+                    f"mode, expected only bit 7")
+        await self.clear_sticky(0)
+        await apb.write(regs.STREAM_CTRL, regs.STREAM_SOURCE | regs.STREAM_NODE_ENABLE)
+        stream_config = StreamConfig(source=1, node_enable=1, receive=1, packet_cycles=1,
+                                     overrun=1)
+        await self.program(0, run, sessions)
+        plan = self.plan(0, run, sessions, stream_config)
+        await self.start(plan)
+        await self.wait_idle(0, 1024)
+        await self.check_results(plan, label)
+
+        # Clearing the node enable clears the flag
+        await apb.write(regs.STREAM_CTRL, 0)
+        await Timer(16 * PERIOD_PS, unit="ps")
+        status = await apb.read(regs.STREAM_STATUS)
+        self.expect(status == 0, f"{label}: STREAM_STATUS {status:#x} after the node enable "
+                    "cleared")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamRegisterTest(StreamTest):
+    """Stream registers: reset values, node fields locked while enabled, writes refused while
+    busy, read-only words."""
+
+    async def scenario(self):
+        apb = self.die(0).apb
+        for addr, register in regs.STREAM_REGISTERS.items():
+            value = await apb.read(addr)
+            self.expect(value == register.reset, f"{register.name} resets to {value:#x}")
+        param4 = await apb.read(regs.PARAM4)
+        self.expect(param4 >> 24 & 0x3F == self.width, f"PARAM4 {param4:#x} gives SSN_WIDTH "
+                    f"{param4 >> 24 & 0x3F}, expected {self.width}")
+
+        # Every field of STREAM_NODE while the node is enabled
+        node = StreamConfig(source=1, node_enable=1, receive=1, transmit=0, packet_cycles=3,
+                            offset=5)
+        await apb.write_all(regs.stream_writes(node))
+        before = await apb.read(regs.STREAM_NODE)
+        fields = [1 << 0, 1 << 1, 0xFF << regs.STREAM_PACKET_LSB, 0x1FFF << regs.STREAM_OFFSET_LSB]
+        for mask in fields:
+            for strobe in (0xF, 1 << (mask.bit_length() - 1) // 8):
+                transfer = await apb.write(regs.STREAM_NODE, before ^ mask, strb=strobe)
+                self.expect(transfer.pslverr, f"STREAM_NODE write of {mask:#x} with strobe "
+                            f"{strobe:x} accepted while the node is enabled")
+                value = await apb.read(regs.STREAM_NODE)
+                self.expect(value == before, f"STREAM_NODE {value:#x} after a refused write, "
+                            f"was {before:#x}")
+
+        # STREAM_CTRL stays writable, and clearing the enable unlocks STREAM_NODE
+        transfer = await apb.write(regs.STREAM_CTRL, regs.STREAM_NODE_ENABLE)
+        self.expect(not transfer.pslverr, "STREAM_CTRL write refused while idle")
+        await apb.write(regs.STREAM_CTRL, 0)
+        transfer = await apb.write(regs.STREAM_NODE, before ^ fields[2])
+        value = await apb.read(regs.STREAM_NODE)
+        self.expect(not transfer.pslverr and value == before ^ fields[2],
+                    f"STREAM_NODE {value:#x} after a write with the node off")
+
+        # Read-only words
+        for addr in (regs.STREAM_STATUS, regs.STREAM_RX_COUNT, regs.STREAM_TX_COUNT):
+            transfer = await apb.write(addr, 0xFFFFFFFF)
+            self.expect(transfer.pslverr, f"write to read-only {addr:#06x} accepted")
+
+        # Writes while busy, every stream register refused and reads answered
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=1)
+        sessions = [self.topup(run, 2)]
+        self.with_goldens(run, sessions)
+        config = receive_only()
+        await self.enable_stream([config, None], 1)
+        await self.program(0, run, sessions)
+        plan = self.plan(0, run, sessions, config, abort=(0, -1, "timeout"))
+        await self.start(plan)
+        node_word = await apb.read(regs.STREAM_NODE)
+        for addr in (regs.STREAM_CTRL, regs.STREAM_NODE):
+            old = await apb.read(addr)
+            transfer = await apb.write(addr, 0)
+            value = await apb.read(addr)
+            self.expect(transfer.pslverr and value == old,
+                        f"write to {addr:#06x} while busy: PSLVERR {transfer.pslverr}, "
+                        f"{value:#x} after, {old:#x} before")
+        self.expect(node_word == config.node_word(), f"STREAM_NODE reads {node_word:#x} while busy")
+        await self.wait_idle(0, 4096)
+        await self.check_results(plan, "register test run")
+
+
+# Resets
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamResetTest(StreamTest):
+    """rst_n of each die during the other's stream run, an overrun, a silent tester, a TAP
+    reset mid-stream, and the first access after each reset."""
+
+    async def scenario(self):
+        await self.reset_during_raw_unload()
+        await self.tap_reset_during_raw_unload()
+        await self.silent_tester()
+        await self.overrun()
+        await self.reset_during_topup()
+
+    async def pulse_reset(self, die_index, cycles=12):
+        """Hold rst_n low, then access the die in the first cycle that it accepts."""
+        die = self.die(die_index)
+        clk = die.signal("clk")
+        await FallingEdge(clk)
+        die.signal("rst_n").value = 0
+        for _ in range(cycles):
+            await FallingEdge(clk)
+        die.signal("rst_n").value = 1
+        release = die.clock.edge
+        for _ in range(2):
+            await RisingEdge(clk)
+
+        # The setup phase falls in the cycle after the second edge after the release
+        transfer = await die.apb.access(False, regs.STREAM_STATUS)
+        self.expect(not transfer.pslverr and transfer.prdata == 0,
+                    f"die {die_index}: first access after rst_n (released before edge "
+                    f"{release + 1}) completed at edge {transfer.complete_edge} with PSLVERR "
+                    f"{transfer.pslverr}, STREAM_STATUS {transfer.prdata:#x}")
+        ctrl = await die.apb.read(regs.STREAM_CTRL)
+        self.expect(ctrl == 0, f"die {die_index}: STREAM_CTRL {ctrl:#x} after rst_n")
+
+    async def raw_unload_run(self, label, disturb):
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = self.rerun_sessions()
+        configs, packet_cycles = mixed_layout(self.channels, self.width)
+        plan = self.plan(0, run, sessions, configs[0])
+        monitors = await self.enable_stream([configs[0], configs[1]], packet_cycles)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        while len(monitors[0].words) < 20:
+            await Timer(32 * PERIOD_PS, unit="ps")
+        await disturb()
+        await self.wait_idle(0, self.run_cycles(run, sessions, configs[0]))
+        await Timer(64 * PERIOD_PS, unit="ps")
+        expected = self.check_raw(plan, monitors[0], label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=0, tx=len(expected))
+
+    async def reset_during_raw_unload(self):
+        await self.raw_unload_run("rst_n of die 1 during die 0's raw unload",
+                                  lambda: self.pulse_reset(1))
+
+    async def tap_reset_during_raw_unload(self):
+        async def tap_reset():
+            die = self.die(0)
+            die.signal("trst_n").value = 0
+            await Timer(4 * PERIOD_PS, unit="ps")
+            die.signal("trst_n").value = 1
+            die.signal("tms").value = 1
+            for _ in range(6):
+                die.signal("tck").value = 1
+                await Timer(2 * PERIOD_PS, unit="ps")
+                die.signal("tck").value = 0
+                await Timer(2 * PERIOD_PS, unit="ps")
+        await self.raw_unload_run("TAP reset of die 0 during its raw unload", tap_reset)
+
+    async def silent_tester(self):
+        label = "tester stops sending"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=1)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        init = self.model.init_eff(run, sessions[0])
+        slices = min(self.params["MAX_CHAIN_LEN"] - 4, stream.AHEAD_WORDS - init)
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "timeout"))
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + slices])
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, shift_pulses=slices)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=init + slices)
+
+    async def overrun(self):
+        """Words sent far ahead of the schedule overrun the receive FIFO in the lead-in."""
+        label = "overrun"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "stream"), overrun=True)
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        words = stream.topup_words(self.model, run, sessions)
+        self.schedule(plan, words[:20])
+        die = self.die(0)
+        await self.wait_change(die, "cut_test_mode", plan.start_edge)
+        field = stream.Field.of(plan.config, self.channels)
+        first = self.env.next_packet()
+        self.env.bus.builder.put_schedule(field, range(first, first + 20), words[20:40])
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, shift_pulses=0)
+        await self.check_results(plan, label)
+        status = await die.apb.read(regs.STREAM_STATUS)
+        self.expect(status & regs.STREAM_OVERRUN, f"{label}: STREAM_STATUS {status:#x}")
+
+    async def reset_during_topup(self):
+        label = "rst_n of die 0 during die 1's top-up"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = [self.topup(run, 24, checkpoint=6)]
+        self.with_goldens(run, sessions)
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        plan = self.plan(1, run, sessions, configs[1])
+        edges = {1: self.take_edges(plan)}
+        await self.enable_stream(configs, packet_cycles)
+
+        async def disturb():
+            await Timer(600 * PERIOD_PS, unit="ps")
+            await self.pulse_reset(0)
+
+        disturber = cocotb.start_soon(disturb())
+        await self.run_plans([plan], label, take_edges=edges)
+        await disturber
+        self.check_pulses(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(plan.words))
+
+
+# Field positions
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamFieldTest(StreamTest):
+    """Fields that span bus cycles and end at the last bit of the packet, up to packets of
+    256 cycles."""
+
+    async def scenario(self):
+        if self.width == 1:
+            await self.longest_packet()
+        await self.spanning_topup()
+
+    async def longest_packet(self):
+        """Raw unload from a field that ends at the last bit of a 256-cycle packet, with die 0
+        passing the bus through with its node off."""
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=2, timeout=0xFFFF)
+        sessions = self.rerun_sessions(target_patterns=2)
+        packet_cycles = 256
+        offset = packet_cycles * self.width - (self.channels + 1)
+        config = transmit_only(offset=offset)
+        label = f"raw unload at bits {offset} to {offset + self.channels} of 256 cycles"
+        plan = self.plan(1, run, sessions, config)
+        monitors = await self.enable_stream([None, config], packet_cycles)
+        await self.run_plans([plan], label, early=True)
+        await Timer(TX_DRAIN_PACKETS * packet_cycles * PERIOD_PS, unit="ps")
+        expected = self.check_raw(plan, monitors[1], label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=0, tx=len(expected))
+
+    def spanning_layout(self):
+        """Die 0's in part across the first two bus cycles and die 1's at the end of the
+        packet, or die 1 alone on one lane."""
+        part = self.channels + 1
+        if self.width == 1:
+            return [None, receive_only(0)], part
+        packet_cycles = -(-(self.width + 2 * part - 1) // self.width)
+        return [receive_only(self.width - 1),
+                receive_only(packet_cycles * self.width - part)], packet_cycles
+
+    async def spanning_topup(self):
+        configs, packet_cycles = self.spanning_layout()
+        per_load = SHORT_INIT + self.params["MAX_CHAIN_LEN"]
+        patterns = stream.AHEAD_WORDS // per_load - 1
+        probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
+                        init=SHORT_INIT, **FOUR_SLOTS)
+        config = StreamConfig(**{**vars(configs[1]), "packet_cycles": packet_cycles})
+        divs = [div_sel for div_sel in (0, 1, 2) if config_check.bandwidth_ok(
+            Globals(div_sel=div_sel, timeout=1), probe, config, self.params)]
+        if not self.expect(patterns >= 1 and divs, f"no short top-up session fits this build "
+                           f"({patterns} patterns, DIV selects {divs})"):
+            return
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=divs[0], timeout=0xFFFF)
+        offsets = [config.offset for config in configs if config is not None]
+        label = f"top-up with in parts at bits {offsets} of {packet_cycles} cycles, DIV {run.div}"
+        plans = []
+        for die, die_config in enumerate(configs):
+            if die_config is None:
+                continue
+            sessions = [self.topup(run, patterns, init=SHORT_INIT, checkpoint=1)]
+            self.with_goldens(run, sessions)
+            plans.append(self.plan(die, run, sessions, die_config))
+        await self.enable_stream(configs, packet_cycles)
+        await self.run_plans(plans, label, early=True)
+        for plan in plans:
+            die_label = f"{label}, die {plan.die}"
+            self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
+                        f"with code {plan.result.error_code}")
+            self.check_pulses(plan, die_label)
+            await self.check_results(plan, die_label)
+            await self.check_stream_status(plan, die_label, rx=len(plan.words))
