@@ -20,6 +20,8 @@ Model and fixtures
      - What it provides
    * - ``dv/model``
      - register map, ring generator, phase shifter, fill, compactor, MISR, pattern timeline, configuration check and a whole-run model of BIST, top-up and diagnostic re-run sessions
+   * - ``dv/model/stream.py``
+     - packet layout, packet builder and out-part monitor of streaming scan, the stream-run edges, the tester schedule and the outcome of a stream run
    * - ``dv/cut/bdf_sweep_cut.v``
      - parameterized CUT for the sweep, with a capture function that ``dv/model/cut_sim.py`` implements independently, and an optional stuck cell (``FAULT_CELL``, ``FAULT_VALUE``) for the diagnosis tests
    * - ``dv/cut/bdf_ref_cut.v``
@@ -53,6 +55,8 @@ Test suites
      - top level with the sweep CUT and the reference CUT, listed below
    * - ``dv/top/test_rerun.py``
      - diagnostic re-runs on builds whose sweep CUT has a stuck cell, listed below
+   * - ``dv/top/test_stream.py``, ``dv/top/test_stream_model.py``
+     - packetized streaming scan on two dies chained on one bus, and the stream model's own checks, listed below
    * - ``dv/targets``
      - fault coverage and toggle rate on the reference CUT, the top-up cube generator against kyupy's fault injection
    * - ``dv/model/test_encoding.py``
@@ -203,6 +207,98 @@ expected failures in ``dv/top/test_rerun.py``):
        a raw unload. The checker allows one pattern period from ABORT to ``rst_req``,
        but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
        cycles. The checker needs a re-run allowance, which has not been made.
+
+Streaming scan tests
+--------------------
+
+The streaming tests run on ``bdf_tb_stream``, which chains two instances of
+``bdf_tb_top`` on one bus, each with its own block, sweep CUT and memory collar. Die 0
+takes ``ssn_data_in`` from the tester and die 1 takes die 0's ``ssn_data_out``, and the
+tester captures die 1's output. Each die has its own ``clk``, APB port, ``rst_n``,
+``rst_ack`` responder and JTAG pins. ``dv/top/stream_env.py`` drives ``ssn_clk`` and the
+two ``clk`` inputs at 15.625 ns, each ``clk`` with a phase of its own (3.9 ns and 11.3 ns
+after ``ssn_clk``) and a jitter of up to 250 ps on every edge that does not accumulate.
+``chan_in`` carries random noise throughout, which a block in stream mode must ignore.
+
+The tester works at the falling edge of ``ssn_clk``. It reads ``ssn_data_out`` there,
+which is what a next node would sample at the rising edge before, and sets
+``ssn_data_in`` for the next rising edge. After both nodes are enabled and show
+``STREAM_STATUS`` [2], it sends one sync cycle, and every bus cycle after it is a cycle of
+the packet stream. A packet builder puts each die's words into the in parts of their
+packets, and an out-part monitor per transmitting die collects the words whose valid bit
+is set, in order.
+
+Every word comes from the model. A top-up run takes the channel words that the pin-mode
+tests drive on ``chan_in``, load by load with the INIT words first, and a re-run sends
+the raw unload stream of the specification, stream bit ``t`` of every group as one word.
+The tester sends word ``k`` in the first packet after word ``k`` - 1's whose write edge
+``w`` is at least ``S`` + 32 and at least ``T_(k-24)`` + 8. ``w`` is the nearest nominal
+``clk`` edge of the die to the ``ssn_clk`` edge at which the node writes the word, which
+is within one cycle of the real one. ``T_k`` is the edge at which the block takes word
+``k``, from the model's load timeline placed at the stream-run edges of the
+specification. Those edges are kept in ``STREAM_RUN_TIMING`` in ``dv/model/stream.py``,
+and a schedule that needs an edge that the specification does not give raises
+``StreamTimingIncomplete``, which fails the test with the names of the missing edges. The
+first 24 words need no ``T_k``, so a run of at most 24 words is scheduled in full
+without them, and the withheld-word tests send at most 28.
+
+Each run is checked against the model: ``STICKY``, ``ERROR_INFO`` and every result record
+word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode load
+timeline (so the pattern period and every capture edge equal those of pin mode),
+``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``, every raw word, and
+``chan_out`` and ``chan_strobe`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``StreamTopUpTest``
+     - ``stream_small``, ``stream_wide``
+     - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
+       accepts, one of 240 patterns, short sessions of at most 24 words on the wide
+       build, and the first shift pulse at the edge that the stream-run timing gives
+   * - ``StreamRerunTest``
+     - ``stream_small``, ``stream_wide``
+     - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
+       the same packet, every raw word
+   * - ``StreamAbortTest``
+     - ``stream_small``
+     - ABORT and timeout in an INIT wait that falls on a capture slot (every domain's
+       pulses of the window, the exit after ``SE_POST``), in a load wait and in a
+       raw-unload wait (``PACKET_CYCLES`` 16 at ``DIV`` 2), then a retry with stale words
+       in the receive FIFO at START
+   * - ``StreamConfigTest``
+     - ``stream_small``
+     - codes 19 to 24: timeout off, field past the end, node or part off for top-up and
+       re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16, and the overrun flag
+       set by words sent in pin mode (``STICKY`` bit 7 alone), each with no test entry
+   * - ``StreamRegisterTest``
+     - ``stream_small``
+     - reset values, ``PARAM4``, every ``STREAM_NODE`` field refused while the node is
+       enabled and unchanged, read-only words, every stream register refused while busy
+   * - ``StreamResetTest``
+     - ``stream_small``
+     - ``rst_n`` of die 1 during die 0's raw unload and of die 0 during die 1's top-up,
+       a TAP reset (``trst_n`` and five ``tms`` cycles) during a raw unload, a silent
+       tester ended by the timeout, an overrun from words sent too far ahead (abort
+       source 4, ``STICKY`` bits 2 and 7), and an access in the first cycle after each
+       ``rst_n`` release
+   * - ``StreamFieldTest``
+     - ``stream_narrow``, ``stream_wide``
+     - a raw unload from a field at the last three bits of a 256-cycle packet on one
+       lane, and top-up in parts that span two bus cycles or end at the packet's last bit
+
+The builds keep the chains short: ``stream_small`` is the small build with 16-cell
+chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and
+``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane. Each has one memory
+per die. The large build is not simulated here. ``dv/top/test_stream_model.py`` checks the
+model alone: the field layout at 1, 8 and 32 lanes, packets through the builder and the
+monitor, codes 19 to 24 alone and in order, the bandwidth statements of the
+specification for a large and a small die on 8 lanes (``DIV`` 2 refused with 3 bus
+cycles), the schedule margins for a session that starts at the earliest edge the lead-in
+allows, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------
