@@ -235,18 +235,22 @@ The tester sends word ``k`` in the first packet after word ``k`` - 1's whose wri
 ``w`` is at least ``S`` + 32 and at least ``T_(k-24)`` + 8. ``w`` is the nearest nominal
 ``clk`` edge of the die to the ``ssn_clk`` edge at which the node writes the word, which
 is within one cycle of the real one. ``T_k`` is the edge at which the block takes word
-``k``, from the model's load timeline placed at the stream-run edges of the
-specification. Those edges are kept in ``STREAM_RUN_TIMING`` in ``dv/model/stream.py``,
-and a schedule that needs an edge that the specification does not give raises
-``StreamTimingIncomplete``, which fails the test with the names of the missing edges. The
-first 24 words need no ``T_k``, so a run of at most 24 words is scheduled in full
-without them, and the withheld-word tests send at most 28.
+``k``, from the model's load timeline placed at the edges of the specification's stream
+run timing: test entry, the lead-in start 7 edges after it (or after the end of the
+session before, with a re-run's fast-forward in front), the first shift pulse, the
+top-up lead-in extension of 32 x ``PACKET_CYCLES`` and the end ``DIV`` + 5 edges after
+the last shift pulse. These edges are kept in ``STREAM_RUN_TIMING`` in
+``dv/model/stream.py`` and nowhere else. A memory session has no end edge in the model,
+so a stream run with one cannot be scheduled. The withheld-word tests send at most 28
+words as early as the schedule allows and then stop, so the block waits at a chosen
+word.
 
 Each run is checked against the model: ``STICKY``, ``ERROR_INFO`` and every result record
 word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode load
 timeline (so the pattern period and every capture edge equal those of pin mode),
-``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``, every raw word, and
-``chan_out`` and ``chan_strobe`` low.
+the first shift pulse and the exit request at the edges of the stream run timing (where
+no raw unload waits), ``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``,
+every raw word, and ``chan_out`` and ``chan_strobe`` low.
 
 .. list-table::
    :header-rows: 1
@@ -257,8 +261,8 @@ timeline (so the pattern period and every capture edge equal those of pin mode),
    * - ``StreamTopUpTest``
      - ``stream_small``, ``stream_wide``
      - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
-       accepts, one of 240 patterns, short sessions of at most 24 words on the wide
-       build, and the first shift pulse at the edge that the stream-run timing gives
+       accepts, one of 240 patterns, and short sessions of at most 24 words on the wide
+       build
    * - ``StreamRerunTest``
      - ``stream_small``, ``stream_wide``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
@@ -297,8 +301,9 @@ per die. The large build is not simulated here. ``dv/top/test_stream_model.py`` 
 model alone: the field layout at 1, 8 and 32 lanes, packets through the builder and the
 monitor, codes 19 to 24 alone and in order, the bandwidth statements of the
 specification for a large and a small die on 8 lanes (``DIV`` 2 refused with 3 bus
-cycles), the schedule margins for a session that starts at the earliest edge the lead-in
-allows, and the outcome of a stream error.
+cycles), the stream run edges of top-up, BIST and re-run sessions against the pattern
+timeline, the schedule margins over two top-up sessions with a BIST session between them
+at every ``DIV``, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------

@@ -7,8 +7,9 @@ import numpy as np
 
 from . import config_check, timeline
 from .lbist_model import RunResult
-from .regs import (ABORT_STREAM_ERROR, MODE_BIST, MODE_TOPUP, STICKY_CONFIG_ERROR,
-                   STICKY_STREAM_ERROR, ResultRecord, as_globals, as_session)
+from .regs import (ABORT_STREAM_ERROR, MODE_MEMORY, MODE_RERUN, MODE_TOPUP,
+                   STICKY_CONFIG_ERROR, STICKY_STREAM_ERROR, ResultRecord, as_globals,
+                   as_session)
 
 NODE_DELAY = 2
 RX_DEPTH = 32
@@ -22,48 +23,28 @@ ENTRY_UNIT = 64
 
 
 class StreamTimingIncomplete(RuntimeError):
-    """The specification does not yet give an edge that the tester schedule needs."""
+    """The specification gives no exact edge for a part of the run that the tester needs."""
 
 
 # Stream run edges
-# Every edge of a stream run that the tester needs is kept here, as the "Stream run timing"
-# table of the interface specification gives it, in clk cycles. None marks an entry that the
-# table does not give yet, and a schedule that needs it raises StreamTimingIncomplete.
+# Every edge of a stream run that the tester needs, as the "Stream run timing" table of the
+# interface specification gives it, in clk cycles
 STREAM_RUN_TIMING = {
-    # test entry begins (every gate closes), from S, as a function of NUM_SESSIONS
-    "entry": lambda sessions: ENTRY_UNIT * (sessions + 1),
-    # from test entry to the start of session 0's lead-in
-    "entry_to_lead_in": None,
-    # pin-mode lead-in of a top-up session, from its start to P(0) of load 0, given WN
-    "lead_in": None,
-    # from the last shift pulse of a session's filler load to the end of its tail
-    "tail": None,
-    # from the end of one session's tail to the start of the next session's lead-in
-    "gap": None,
+    # test entry T0 after S
+    "entry": lambda num_sessions: ENTRY_UNIT * (num_sessions + 1),
+    # lead-in start LS after T0, or after the end Z of the session before
+    "lead_in_start": 7,
+    # fast-forward of a re-run in front of its lead-in, from its ring steps q * L
+    "fast_forward": lambda steps, reseed: 25 + steps + (24 if reseed else 0),
+    # shift pulse 0 of load 0 after LS in pin mode
+    "first_pulse": lambda div, window: div + div // 2 + window + 1,
+    # lead-in extension of a top-up session
+    "topup_extension": lambda packet_cycles: LEAD_PACKETS * packet_cycles,
+    # end Z after the last shift pulse E of a logic session
+    "end": lambda div: div + 5,
+    # stop of the exit handshake after Z of the last session
+    "stop": 1,
 }
-TIMING_NAMES = {
-    "entry": "the test entry edge",
-    "entry_to_lead_in": "the start of the lead-in after test entry",
-    "lead_in": "the lead-in length",
-    "tail": "the tail",
-    "gap": "the gap between sessions",
-}
-
-
-def timing_entry(name):
-    value = STREAM_RUN_TIMING[name]
-    if value is None:
-        given = [TIMING_NAMES[key] for key, entry in STREAM_RUN_TIMING.items() if entry is not None]
-        missing = [TIMING_NAMES[key] for key, entry in STREAM_RUN_TIMING.items() if entry is None]
-        raise StreamTimingIncomplete(
-            "the Stream run timing table of the interface specification is incomplete: it "
-            f"gives {', '.join(given)}, but the tester schedule also needs "
-            f"{', '.join(missing)}")
-    return value
-
-
-def timing_complete():
-    return all(value is not None for value in STREAM_RUN_TIMING.values())
 
 
 # Packet layout
@@ -248,6 +229,17 @@ def raw_words(trace, channels):
 # Stream run timeline
 
 
+@dataclass
+class SessionEdges:
+    """Edges of one session of a stream run, counted from S."""
+
+    lead_in: int
+    first_pulse: int
+    last_pulse: int
+    end: int
+    fast_forward: int = 0
+
+
 class StreamRunTimeline:
     """Edges of a stream run counted from S, the edge that accepted START."""
 
@@ -261,33 +253,52 @@ class StreamRunTimeline:
         return STREAM_RUN_TIMING["entry"](self.params["NUM_SESSIONS"])
 
     def load_timeline(self, index):
-        return timeline.LoadTimeline.for_session(self.run, self.sessions[index], self.params)
+        session = self.sessions[index]
+        if session.mode == MODE_RERUN:
+            target = config_check.target_session(self.sessions, session.diag_session)
+            return timeline.RerunTimeline.for_rerun(self.run, target, self.params)
+        return timeline.LoadTimeline.for_session(self.run, session, self.params)
 
-    def lead_in(self, index):
-        """Lead-in of a session from its start to P(0) of load 0."""
-        session_timeline = self.load_timeline(index)
-        cycles = timing_entry("lead_in")(session_timeline.window)
-        if self.sessions[index].mode == MODE_TOPUP:
-            cycles += LEAD_PACKETS * self.stream.packet_cycles
-        return cycles
+    def session_edges(self):
+        """SessionEdges of every session of the run, in order."""
+        edges = []
+        length = self.params["MAX_CHAIN_LEN"]
+        previous_end = self.entry()
+        for index in range(self.run.sessions):
+            session = self.sessions[index]
+            if session.mode == MODE_MEMORY:
+                raise StreamTimingIncomplete(
+                    f"session {index} is a memory session, whose end edge the model does not give")
+            session_timeline = self.load_timeline(index)
+            lead_in = previous_end + STREAM_RUN_TIMING["lead_in_start"]
+            fast_forward = 0
+            if session.mode == MODE_RERUN:
+                target = config_check.target_session(self.sessions, session.diag_session)
+                first, end = config_check.rerun_patterns(target, session.diag_interval)
+                steps = timeline.fast_forward_steps(target, first, length)
+                fast_forward = STREAM_RUN_TIMING["fast_forward"](steps, target.reseed)
+                lead_in += fast_forward
+            first_pulse = lead_in + STREAM_RUN_TIMING["first_pulse"](session_timeline.div,
+                                                                     session_timeline.window)
+            if session.mode == MODE_TOPUP:
+                first_pulse += STREAM_RUN_TIMING["topup_extension"](self.stream.packet_cycles)
+            if session.mode == MODE_RERUN:
+                last = first_pulse + (end - first - 1) * session_timeline.period \
+                    + session_timeline.raw_pulse(session_timeline.raw_length - 1)
+            else:
+                last = first_pulse + session.patterns * session_timeline.period \
+                    + session_timeline.shift_pulse(length - 1)
+            previous_end = last + STREAM_RUN_TIMING["end"](session_timeline.div)
+            edges.append(SessionEdges(lead_in, first_pulse, last, previous_end, fast_forward))
+        return edges
 
     def first_pulses(self):
         """P(0) of load 0 of every session of the run."""
-        starts = []
-        lead_in_start = self.entry() + timing_entry("entry_to_lead_in")
-        for index in range(self.run.sessions):
-            session = self.sessions[index]
-            if session.mode not in (MODE_TOPUP, MODE_BIST):
-                raise StreamTimingIncomplete(
-                    f"session {index} has mode {session.mode}, whose lead-in has no exact "
-                    "length, so no session after it can be scheduled")
-            first = lead_in_start + self.lead_in(index)
-            starts.append(first)
-            session_timeline = self.load_timeline(index)
-            last_pulse = first + session.patterns * session_timeline.period \
-                + session_timeline.shift_pulse(session_timeline.length - 1)
-            lead_in_start = last_pulse + timing_entry("tail") + timing_entry("gap")
-        return starts
+        return [edges.first_pulse for edges in self.session_edges()]
+
+    def stop(self):
+        """Stop edge of the exit handshake after the last session."""
+        return self.session_edges()[-1].end + STREAM_RUN_TIMING["stop"]
 
     def take_edges(self):
         """T_k of every word of the run's top-up sessions, in order."""

@@ -350,12 +350,18 @@ class StreamTest(uvm_test):
                           f"{relative[first:first + 3]} against {expected[first:first + 3]}")
         return origin
 
-    def check_first_pulse(self, plan, origin, label):
-        """P(0) of the first session at the edge that the stream run timing gives."""
+    def check_run_edges(self, plan, label):
+        """The first shift pulse and the exit request at the edges of the stream run timing."""
+        die = self.die(plan.die)
         run_timeline = stream.StreamRunTimeline(plan.run, plan.sessions, self.params, plan.config)
-        expected = plan.start_edge + run_timeline.first_pulses()[0]
-        self.expect(origin == expected, f"{label}: first shift pulse at edge {origin}, the "
-                    f"stream run timing gives {expected}")
+        pulses = self.test_pulses(die, 0, plan.start_edge)
+        first = plan.start_edge + run_timeline.first_pulses()[0]
+        self.expect(pulses[:1] == [first], f"{label}: first shift pulse at edge {pulses[:1]}, "
+                    f"the stream run timing gives {first} (START at {plan.start_edge})")
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        request = plan.start_edge + run_timeline.stop() + 1
+        self.expect(requests[:1] == [request], f"{label}: rst_req rose at edge {requests[:1]}, "
+                    f"the stream run timing gives {request}")
 
     def check_raw(self, plan, monitor, label, complete=True):
         """Every raw word against the model, in order."""
@@ -490,23 +496,19 @@ class StreamTopUpTest(StreamTest):
         edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
         await self.run_plans(plans, label, take_edges=edges)
-        origins = await self.check_topup(plans, label)
-        for plan, origin in zip(plans, origins):
-            if origin is not None:
-                self.check_first_pulse(plan, origin, f"{label}, die {plan.die}")
+        await self.check_topup(plans, label)
 
     async def check_topup(self, plans, label):
-        origins = []
         for plan in plans:
             die_label = f"{label}, die {plan.die}"
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
                         f"with code {plan.result.error_code}")
-            origins.append(self.check_pulses(plan, die_label))
+            self.check_pulses(plan, die_label)
+            self.check_run_edges(plan, die_label)
             self.check_quiet_channels(plan, die_label)
             await self.check_results(plan, die_label)
             await self.check_stream_status(plan, die_label, rx=len(plan.words), tx=0)
-        self.progress(f"{label}: signatures, pulses and word counts checked on both dies")
-        return origins
+        self.progress(f"{label}: signatures, pulses, run edges and word counts checked")
 
 
 # Diagnostic re-run
@@ -528,6 +530,7 @@ class StreamRerunTest(StreamTest):
         await self.run_plans([plan], "re-run alone", early=True)
         await Timer(64 * PERIOD_PS, unit="ps")
         expected = self.check_raw(plan, monitors[0], "re-run alone")
+        self.check_run_edges(plan, "re-run alone")
         await self.check_results(plan, "re-run alone")
         await self.check_stream_status(plan, "re-run alone", rx=0, tx=len(expected))
         self.check_quiet_channels(plan, "re-run alone")
@@ -546,7 +549,9 @@ class StreamRerunTest(StreamTest):
         expected = self.check_raw(rerun, monitors[0], "re-run beside top-up")
         await self.check_results(rerun, "re-run beside top-up, die 0")
         await self.check_stream_status(rerun, "re-run beside top-up, die 0", tx=len(expected))
+        self.check_run_edges(rerun, "re-run beside top-up, die 0")
         self.check_pulses(topup, "re-run beside top-up, die 1")
+        self.check_run_edges(topup, "re-run beside top-up, die 1")
         await self.check_results(topup, "re-run beside top-up, die 1")
         await self.check_stream_status(topup, "re-run beside top-up, die 1",
                                        rx=len(topup.words))
@@ -724,6 +729,7 @@ class StreamAbortTest(StreamTest):
         edges = {0: self.take_edges(retry)}
         await self.run_plans([retry], label, take_edges=edges)
         self.check_pulses(retry, label)
+        self.check_run_edges(retry, label)
         await self.check_results(retry, label)
         await self.check_stream_status(retry, label, rx=len(words))
 
@@ -1046,6 +1052,7 @@ class StreamFieldTest(StreamTest):
         expected = self.check_raw(plan, monitors[1], label)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=0, tx=len(expected))
+        self.progress(f"{label}: {packet_cycles}-cycle packets, so the raw unload waits")
 
     def spanning_layout(self):
         """Die 0's in part across the first two bus cycles and die 1's at the end of the
@@ -1086,5 +1093,6 @@ class StreamFieldTest(StreamTest):
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
                         f"with code {plan.result.error_code}")
             self.check_pulses(plan, die_label)
+            self.check_run_edges(plan, die_label)
             await self.check_results(plan, die_label)
             await self.check_stream_status(plan, die_label, rx=len(plan.words))

@@ -169,32 +169,65 @@ def test_bandwidth_rule():
     progress("8 lanes at 3 cycles: large and small dies at DIV 4 and 8, not DIV 2")
 
 
-def synthetic_take_edges(run, session, params, first_pulse):
-    """T_k of one top-up session whose load 0 starts at first_pulse."""
-    load_timeline = timeline.LoadTimeline.for_session(run, session, params)
-    edges = []
-    for load in range(session.patterns + 1):
-        edges += [first_pulse + load * load_timeline.period + offset
-                  for offset in load_timeline.channel_edges()]
-    return edges, load_timeline
+def test_stream_run_timing():
+    """Edges of the Stream run timing table for top-up, BIST and re-run sessions."""
+    params = SMALL
+    config = receive(packet_cycles=1)
+    length = params["MAX_CHAIN_LEN"]
+    entry = stream.ENTRY_UNIT * (params["NUM_SESSIONS"] + 1)
+    for div_sel in (0, 1, 2):
+        run = Globals(sessions=2, div_sel=div_sel, timeout=1)
+        sessions = [bist(), topup(patterns=3)]
+        run_timeline = stream.StreamRunTimeline(run, sessions, params, config)
+        first, second = run_timeline.session_edges()
+        bist_timeline = timeline.LoadTimeline.for_session(run, sessions[0], params)
+        topup_timeline = timeline.LoadTimeline.for_session(run, sessions[1], params)
+        div, half = run.div, run.div // 2
+        assert first.lead_in == entry + 7
+        assert first.first_pulse == first.lead_in + div + half + bist_timeline.window + 1
+        assert first.last_pulse == first.first_pulse + 4 * bist_timeline.period + (length - 1) * div
+        assert first.end == first.last_pulse + div + 5
+        assert second.lead_in == first.end + 7
+        assert second.first_pulse == second.lead_in + div + half + topup_timeline.window + 1 + 32
+
+        # The first INIT edge of the table is the first word of the pattern timeline
+        init = timeline.init_eff(0, params["PRPG_WIDTH"], params["NUM_CHANNELS"], div)
+        take = run_timeline.take_edges()
+        assert take[0] == second.lead_in + div + topup_timeline.window - init + 32
+        assert len(take) == 4 * (init + length)
+        assert take[init] == second.first_pulse - half
+        assert run_timeline.stop() == second.end + 1
+
+    # A re-run adds its fast-forward in front of its lead-in
+    run = Globals(sessions=1, div_sel=1, timeout=1)
+    target = bist()
+    later = Session(mode=regs.MODE_RERUN, diag_session=1, diag_interval=1)
+    rerun_timeline = stream.StreamRunTimeline(run, [later, target], params,
+                                              StreamConfig(source=1, node_enable=1, transmit=1))
+    edges = rerun_timeline.session_edges()[0]
+    steps = (2 % target.reseed) * length
+    assert edges.fast_forward == 25 + steps + 24
+    assert edges.lead_in == entry + 7 + edges.fast_forward
+    raw = timeline.raw_unload_length(params)
+    window = timeline.LoadTimeline.for_session(run, target, params).window
+    period = length * 4 + window + raw * 4
+    assert edges.last_pulse == edges.first_pulse + period + length * 4 + window + (raw - 1) * 4
+    progress("stream run edges at DIV 2, 4 and 8, and a re-run's fast-forward")
 
 
 @pytest.mark.parametrize("div_sel", [0, 1, 2])
 def test_schedule_margins(div_sel):
-    """The tester schedule keeps every word 8 cycles ahead and at most 28 held, for a
-    session that starts at the earliest first pulse that test entry and the lead-in allow."""
+    """The tester schedule keeps every word 8 cycles ahead of its take edge and at most 28
+    held, over two top-up sessions with a BIST session between them."""
     params = SMALL
-    run = Globals(sessions=1, div_sel=div_sel, timeout=1)
-    session = topup(patterns=40)
+    run = Globals(sessions=3, div_sel=div_sel, timeout=1)
+    sessions = [topup(patterns=30), bist(), topup(patterns=20, init=5)]
     config = receive()
-    assert config_check.check(run, [session], params, stream=config) == (0, 0)
-    load_timeline = timeline.LoadTimeline.for_session(run, session, params)
-    earliest = stream.ENTRY_UNIT * (params["NUM_SESSIONS"] + 1) + 3 + load_timeline.window \
-        + stream.LEAD_PACKETS * config.packet_cycles
-    take_edges, _ = synthetic_take_edges(run, session, params, earliest)
+    assert config_check.check(run, sessions, params, stream=config) == (0, 0)
+    take_edges = stream.StreamRunTimeline(run, sessions, params, config).take_edges()
     packet_format = stream.PacketFormat(params["SSN_WIDTH"], config.packet_cycles)
     field = stream.Field.of(config, params["NUM_CHANNELS"])
-    for phase in (-1, 0, 5):
+    for phase in (-1, 0, 1):
         def write_edge(packet):
             return packet_format.write_cycle(field, packet) + phase
         packets = stream.tester_schedule(take_edges, write_edge)
@@ -202,8 +235,6 @@ def test_schedule_margins(div_sel):
         assert margins.ok, f"DIV {run.div}, phase {phase}: late {margins.late[:4]}, " \
             f"{margins.most_held} held"
     progress(f"DIV {run.div}: {len(take_edges)} words, schedule margins kept")
-
-
 def test_stream_run_outcome():
     params = SMALL
     sweep = SweepCutModel(params["NUM_CHAINS"], params["MAX_CHAIN_LEN"], params["NUM_DOMAINS"],
@@ -243,14 +274,3 @@ def test_stream_run_outcome():
     assert len(raw) == trace.raw_streams.shape[0] * unload
     assert all(raw[t] & 1 == trace.raw_streams[0, 0, t] for t in range(unload))
     progress(f"stream error outcome, refused run and {len(raw)} raw words")
-
-
-@pytest.mark.xfail(not stream.timing_complete(), strict=True,
-                   reason="the Stream run timing table gives only the test entry edge")
-def test_stream_run_timing_table():
-    """Every edge that the tester schedule needs is given by the specification."""
-    run = Globals(sessions=1, div_sel=0, timeout=1)
-    run_timeline = stream.StreamRunTimeline(run, [topup()], SMALL, receive())
-    edges = run_timeline.take_edges()
-    assert len(edges) == 3 * (8 + SMALL["MAX_CHAIN_LEN"])
-    assert edges[0] >= stream.ENTRY_UNIT * (SMALL["NUM_SESSIONS"] + 1) + stream.LEAD_PACKETS
