@@ -164,6 +164,7 @@ class OutPartMonitor:
         self.field = field
         self.words: List[int] = []
         self.packets: List[int] = []
+        self.errors: List[str] = []
 
     def take(self, packet_index, packet):
         valid, word = read_part(packet, self.field.out_start, self.field.channels)
@@ -171,8 +172,8 @@ class OutPartMonitor:
             self.words.append(word)
             self.packets.append(packet_index)
         elif word:
-            raise ValueError(f"packet {packet_index}: out part without its valid bit carries "
-                             f"{word:#x}")
+            self.errors.append(f"packet {packet_index}: out part without its valid bit "
+                               f"carries {word:#x}")
 
 
 class PacketAssembler:

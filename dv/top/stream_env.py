@@ -5,11 +5,11 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from pyuvm import uvm_component, uvm_env
 
-from dv.model import regs, stream
+from dv.model import stream
 
 # ssn_clk and every die's clk run at 64 MHz from one reference
 PERIOD_PS = 15625
@@ -92,13 +92,10 @@ class Bus:
         self.origin = origin_ps
         self.width = len(dut.ssn_data_in)
         self.edge = -1
-        self.stopped_until = None
         self.sync_edge = None
         self.builder = None
         self.assembler = None
-        self.captured = []
-        self.drive_noise = False
-        self.rng = random.Random(0x55A)
+        self.format = None
         self.pending_sync = False
 
     def edge_time(self, edge):
@@ -176,7 +173,6 @@ class ApbPort:
         self.dut = dut
         self.prefix = f"d{die}_"
         self.clock = clock
-        self.lock = None
 
     def signal(self, name):
         return getattr(self.dut, self.prefix + name)
@@ -383,13 +379,3 @@ class StreamEnv(uvm_env):
         cycle = bus.bus_cycle(bus.edge + 1 + lead_cycles)
         return max(0, -(-cycle // bus.format.packet_cycles))
 
-
-def stream_config_words(config):
-    return regs.stream_writes(config)
-
-
-class Waiter:
-    """An event set by the first of several coroutines."""
-
-    def __init__(self):
-        self.event = Event()

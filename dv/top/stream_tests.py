@@ -14,7 +14,7 @@ from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel
 from dv.model.regs import Globals, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
-from dv.top.stream_env import PERIOD_PS, StreamEnv, now, value_of
+from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
 SIM_TIMEOUT_MS = 40
 POLL_CYCLES = 64
@@ -29,16 +29,19 @@ FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8
 # Configurations of the node
 
 
-def receive_only(offset=0):
-    return StreamConfig(source=1, node_enable=1, receive=1, offset=offset)
+def receive_only(offset=0, packet_cycles=1):
+    return StreamConfig(source=1, node_enable=1, receive=1, offset=offset,
+                        packet_cycles=packet_cycles)
 
 
-def transmit_only(offset=0):
-    return StreamConfig(source=1, node_enable=1, transmit=1, offset=offset)
+def transmit_only(offset=0, packet_cycles=1):
+    return StreamConfig(source=1, node_enable=1, transmit=1, offset=offset,
+                        packet_cycles=packet_cycles)
 
 
-def both_parts(offset=0):
-    return StreamConfig(source=1, node_enable=1, receive=1, transmit=1, offset=offset)
+def both_parts(offset=0, packet_cycles=1):
+    return StreamConfig(source=1, node_enable=1, receive=1, transmit=1, offset=offset,
+                        packet_cycles=packet_cycles)
 
 
 def shared_packet(channels, width):
@@ -48,12 +51,16 @@ def shared_packet(channels, width):
 
 def topup_layout(channels, width):
     """Both dies receive, die 0 at bit 0 and die 1 after it."""
-    return [receive_only(0), receive_only(channels + 1)], shared_packet(channels, width)
+    packet_cycles = shared_packet(channels, width)
+    return [receive_only(0, packet_cycles), receive_only(channels + 1, packet_cycles)], \
+        packet_cycles
 
 
 def mixed_layout(channels, width):
     """Die 0 transmits at bit 0, die 1 receives after it."""
-    return [transmit_only(0), receive_only(channels + 1)], shared_packet(channels, width)
+    packet_cycles = shared_packet(channels, width)
+    return [transmit_only(0, packet_cycles), receive_only(channels + 1, packet_cycles)], \
+        packet_cycles
 
 
 class RunPlan:
@@ -66,8 +73,6 @@ class RunPlan:
         self.config = config
         self.result = result
         self.start_edge = None
-        self.field = None
-        self.monitor = None
         self.words = []
         self.packets = []
 
@@ -97,8 +102,8 @@ class StreamTest(uvm_test):
                       f"{self.width} lanes, {self.channels} channels")
         try:
             await self.scenario()
-        except stream.StreamTimingIncomplete as error:
-            self.fail(str(error))
+        except (stream.StreamTimingIncomplete, AssertionError) as error:
+            self.fail(f"scenario stopped: {error}")
         self.progress(f"{type(self).__name__} finished with {len(self.failures)} failures")
         self.drop_objection()
 
@@ -370,6 +375,7 @@ class StreamTest(uvm_test):
             if outcome.trace is not None and hasattr(outcome.trace, "raw_streams"):
                 expected += stream.raw_words(outcome.trace, self.channels)
         observed = monitor.words
+        self.expect(not monitor.errors, f"{label}: {monitor.errors[:2]}")
         wrong = [index for index, (a, b) in enumerate(zip(observed, expected)) if a != b]
         self.expect(not wrong, f"{label}: raw word {wrong[:1]} of {len(observed)} is "
                     f"{[hex(observed[i]) for i in wrong[:3]]}, expected "
@@ -446,7 +452,7 @@ class StreamTopUpTest(StreamTest):
     def accepted_divs(self, init):
         """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
         configs, packet_cycles = topup_layout(self.channels, self.width)
-        config = StreamConfig(**{**vars(configs[1]), "packet_cycles": packet_cycles})
+        config = configs[1]
         accepted = []
         for div_sel in (0, 1, 2):
             run = Globals(sessions=1, div_sel=div_sel, timeout=1)
@@ -523,9 +529,8 @@ class StreamRerunTest(StreamTest):
         sessions = self.rerun_sessions()
 
         # Re-run alone, die 1 passing the bus through with its node off
-        field_bits = self.channels + 1
-        packet_cycles = -(-field_bits // self.width)
-        plan = self.plan(0, run, sessions, transmit_only())
+        packet_cycles = -(-(self.channels + 1) // self.width)
+        plan = self.plan(0, run, sessions, transmit_only(packet_cycles=packet_cycles))
         monitors = await self.enable_stream([plan.config, None], packet_cycles)
         await self.run_plans([plan], "re-run alone", early=True)
         await Timer(64 * PERIOD_PS, unit="ps")
@@ -667,7 +672,7 @@ class StreamAbortTest(StreamTest):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
         sessions = self.rerun_sessions()
         packet_cycles = 16
-        config = transmit_only()
+        config = transmit_only(packet_cycles=packet_cycles)
         unload = timeline.raw_unload_length(self.params)
         die = self.die(0)
         monitors = await self.enable_stream([config, None], packet_cycles)
@@ -763,7 +768,7 @@ class StreamConfigTest(StreamTest):
             ("bandwidth, PACKET_CYCLES above DIV", run, [topup, topup], receive_only(), 3),
             ("bandwidth, INIT above 16", run, [self.bist(2), self.topup(run, 2, init=17)],
              receive_only(), 1),
-            ("re-run slower than DIV before top-up", Globals(sessions=2, div_sel=0, timeout=0xFFFF,
+            ("top-up after a re-run, PACKET_CYCLES above DIV", Globals(sessions=2, div_sel=0, timeout=0xFFFF,
                                                              seeds=self.seeds()),
              [Session(mode=regs.MODE_RERUN, diag_session=2, diag_interval=0), topup,
               self.bist(4)], both_parts(), 4),
@@ -876,6 +881,8 @@ class StreamRegisterTest(StreamTest):
         await self.program(0, run, sessions)
         plan = self.plan(0, run, sessions, config, abort=(0, -1, "timeout"))
         await self.start(plan)
+        init = self.model.init_eff(run, sessions[0])
+        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + 4])
         node_word = await apb.read(regs.STREAM_NODE)
         for addr in (regs.STREAM_CTRL, regs.STREAM_NODE):
             old = await apb.read(addr)
@@ -1043,7 +1050,7 @@ class StreamFieldTest(StreamTest):
         sessions = self.rerun_sessions(target_patterns=2)
         packet_cycles = 256
         offset = packet_cycles * self.width - (self.channels + 1)
-        config = transmit_only(offset=offset)
+        config = transmit_only(offset, packet_cycles)
         label = f"raw unload at bits {offset} to {offset + self.channels} of 256 cycles"
         plan = self.plan(1, run, sessions, config)
         monitors = await self.enable_stream([None, config], packet_cycles)
@@ -1059,10 +1066,10 @@ class StreamFieldTest(StreamTest):
         packet, or die 1 alone on one lane."""
         part = self.channels + 1
         if self.width == 1:
-            return [None, receive_only(0)], part
+            return [None, receive_only(0, part)], part
         packet_cycles = -(-(self.width + 2 * part - 1) // self.width)
-        return [receive_only(self.width - 1),
-                receive_only(packet_cycles * self.width - part)], packet_cycles
+        return [receive_only(self.width - 1, packet_cycles),
+                receive_only(packet_cycles * self.width - part, packet_cycles)], packet_cycles
 
     async def spanning_topup(self):
         configs, packet_cycles = self.spanning_layout()
@@ -1070,7 +1077,7 @@ class StreamFieldTest(StreamTest):
         patterns = stream.AHEAD_WORDS // per_load - 1
         probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
                         init=SHORT_INIT, **FOUR_SLOTS)
-        config = StreamConfig(**{**vars(configs[1]), "packet_cycles": packet_cycles})
+        config = configs[1]
         divs = [div_sel for div_sel in (0, 1, 2) if config_check.bandwidth_ok(
             Globals(div_sel=div_sel, timeout=1), probe, config, self.params)]
         if not self.expect(patterns >= 1 and divs, f"no short top-up session fits this build "
