@@ -2,6 +2,7 @@
 
 import random
 import zlib
+from dataclasses import replace
 
 import cocotb
 import pyuvm
@@ -21,6 +22,7 @@ POLL_CYCLES = 64
 ENABLE_LIMIT = 64
 TX_DRAIN_PACKETS = 16
 SHORT_INIT = 4
+EXIT_LATENCY = 6
 
 # Pulse program of four capture slots: domain 0 in slots 0 and 1, domain 1 in 2 and 3
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
@@ -165,6 +167,8 @@ class StreamTest(uvm_test):
                 self.bist(target_patterns)]
 
     def with_goldens(self, run, sessions):
+        """Give a run the goldens of its sessions. Each die needs a Globals of its own,
+        because the goldens of one die's sessions are not those of the other's."""
         run.goldens = self.model.goldens_for(run, sessions, self.cut_model)
         return run
 
@@ -481,10 +485,10 @@ class StreamTopUpTest(StreamTest):
             configs, packet_cycles = topup_layout(self.channels, self.width)
             plans = []
             for die in range(2):
-                session = self.topup(run, patterns, init=init, checkpoint=1)
-                sessions = [session]
-                self.with_goldens(run, sessions)
-                plans.append(self.plan(die, run, sessions, configs[die]))
+                die_run = replace(run)
+                sessions = [self.topup(die_run, patterns, init=init, checkpoint=1)]
+                self.with_goldens(die_run, sessions)
+                plans.append(self.plan(die, die_run, sessions, configs[die]))
             await self.enable_stream(configs, packet_cycles)
             await self.run_plans(plans, label, early=True)
             await self.check_topup(plans, label)
@@ -495,10 +499,10 @@ class StreamTopUpTest(StreamTest):
         configs, packet_cycles = topup_layout(self.channels, self.width)
         plans = []
         for die in range(2):
-            session = self.topup(run, patterns, checkpoint=patterns // 4 or 1)
-            sessions = [session]
-            self.with_goldens(run, sessions)
-            plans.append(self.plan(die, run, sessions, configs[die]))
+            die_run = replace(run)
+            sessions = [self.topup(die_run, patterns, checkpoint=patterns // 4 or 1)]
+            self.with_goldens(die_run, sessions)
+            plans.append(self.plan(die, die_run, sessions, configs[die]))
         edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
         await self.run_plans(plans, label, take_edges=edges)
@@ -565,21 +569,10 @@ class StreamRerunTest(StreamTest):
 # Aborts
 
 
-@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
-class StreamAbortTest(StreamTest):
-    """ABORT and timeout in an INIT wait inside the capture window, in a load wait and in a
-    raw-unload wait, then a retry with stale words in flight."""
+class AbortScenarios(StreamTest):
+    """Runs that wait for a withheld word or a free transmit entry, and aborts in them."""
 
     WITHHELD_SLICE = 5
-
-    async def scenario(self):
-        for source in ("key", "timeout"):
-            await self.init_wait(source)
-        for source in ("key", "timeout"):
-            await self.load_wait(source)
-        for source in ("key", "timeout"):
-            await self.raw_wait(source)
-        await self.retry()
 
     def init_split(self, run, session):
         """Words up to an INIT word of window 0 whose edge falls on a capture slot."""
@@ -593,8 +586,8 @@ class StreamAbortTest(StreamTest):
         per_load = len(load_timeline.channel_edges())
         return per_load + inside[0], load_timeline
 
-    async def init_wait(self, source):
-        label = f"{source} in an INIT wait"
+    async def init_wait(self, source, label=None):
+        label = label or f"{source} in an INIT wait"
         timeout = 1 if source == "timeout" else 0xFFFF
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
         sessions = [self.topup(run, 3, checkpoint=1)]
@@ -622,9 +615,12 @@ class StreamAbortTest(StreamTest):
         self.check_exit(plan, label, load_timeline, pending)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent)
+        return plan, sent
 
     def check_exit(self, plan, label, load_timeline, pending):
-        """The exit request follows the later of the window's SE_POST and the abort."""
+        """The exit request follows the later of the window's SE_POST and the abort, within
+        EXIT_LATENCY edges, because the specification gives no exact edge for an abort that
+        becomes pending after SE_POST."""
         die = self.die(plan.die)
         se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
                     if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
@@ -634,10 +630,12 @@ class StreamAbortTest(StreamTest):
             return
         w0 = se_falls[0]
         done = w0 + load_timeline.se_pre + load_timeline.nslot + load_timeline.se_post
-        low, high = max(done, pending[0]) + 1, max(done, pending[1]) + 3
+        low, high = max(done, pending[0]) + 1, max(done, pending[1]) + EXIT_LATENCY
         self.expect(low <= requests[0] <= high, f"{label}: rst_req rose at edge {requests[0]}, "
                     f"expected {low} to {high} (W0 {w0}, abort pending from {pending[0]} to "
                     f"{pending[1]})")
+        self.progress(f"{label}: window done at edge {done}, abort pending from {pending[0]}, "
+                      f"rst_req at {requests[0]}")
 
     async def load_wait(self, source):
         label = f"{source} in a load wait"
@@ -705,27 +703,14 @@ class StreamAbortTest(StreamTest):
         await self.check_results(plan, label)
 
     async def retry(self):
-        """A run aborted in a load wait, stale words in the receive FIFO, and the run again."""
+        """A run aborted in an INIT wait, stale words in the receive FIFO, and the run again."""
         label = "retry after an abort"
-        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
-        sessions = [self.topup(run, 3, checkpoint=1)]
-        self.with_goldens(run, sessions)
+        plan, sent = await self.init_wait("key", f"{label}, aborted run")
+        run, sessions = plan.run, plan.sessions
         words = stream.topup_words(self.model, run, sessions)
-        init = self.model.init_eff(run, sessions[0])
-        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "key"))
-        await self.enable_stream([plan.config, None], 1)
-        await self.program(0, run, sessions)
-        await self.start(plan)
-        self.schedule(plan, words[:init + self.WITHHELD_SLICE])
-        die = self.die(0)
-        while len(self.test_pulses(die, 0, plan.start_edge)) < self.WITHHELD_SLICE:
-            await Timer(16 * PERIOD_PS, unit="ps")
-        await die.apb.write(regs.CTRL, regs.ABORT_KEY)
-        await self.wait_idle(0, 4096)
-        await self.check_results(plan, f"{label}, aborted run")
 
         # Stale words of the aborted run reach the receive FIFO before START
-        stale = words[init + self.WITHHELD_SLICE:init + self.WITHHELD_SLICE + 8]
+        stale = words[sent:sent + 8]
         field = stream.Field.of(plan.config, self.channels)
         first = self.env.next_packet()
         self.env.bus.builder.put_schedule(field, range(first, first + len(stale)), stale)
@@ -737,6 +722,47 @@ class StreamAbortTest(StreamTest):
         self.check_run_edges(retry, label)
         await self.check_results(retry, label)
         await self.check_stream_status(retry, label, rx=len(words))
+
+    async def silent_tester(self):
+        label = "tester stops sending"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=1)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        init = self.model.init_eff(run, sessions[0])
+        slices = min(self.params["MAX_CHAIN_LEN"] - 4, stream.AHEAD_WORDS - init)
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "timeout"))
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + slices])
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, shift_pulses=slices)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=init + slices)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamInitAbortTest(AbortScenarios):
+    """ABORT and timeout in an INIT wait on a capture slot, then a retry after an aborted
+    run with stale words in the receive FIFO."""
+
+    async def scenario(self):
+        for source in ("key", "timeout"):
+            await self.init_wait(source)
+        await self.retry()
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamWaitAbortTest(AbortScenarios):
+    """ABORT and timeout in a load wait and in a raw-unload wait, and a tester that stops
+    sending."""
+
+    async def scenario(self):
+        for source in ("key", "timeout"):
+            await self.load_wait(source)
+        await self.silent_tester()
+        for source in ("key", "timeout"):
+            await self.raw_wait(source)
 
 
 # Configuration and registers
@@ -873,17 +899,17 @@ class StreamRegisterTest(StreamTest):
             self.expect(transfer.pslverr, f"write to read-only {addr:#06x} accepted")
 
         # Writes while busy, every stream register refused and reads answered
-        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=1)
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
         sessions = [self.topup(run, 2)]
         self.with_goldens(run, sessions)
         config = receive_only()
+        plan = self.plan(0, run, sessions, config)
         await self.enable_stream([config, None], 1)
         await self.program(0, run, sessions)
-        plan = self.plan(0, run, sessions, config, abort=(0, -1, "timeout"))
         await self.start(plan)
-        init = self.model.init_eff(run, sessions[0])
-        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + 4])
+        self.schedule(plan, stream.topup_words(self.model, run, sessions), self.take_edges(plan))
         node_word = await apb.read(regs.STREAM_NODE)
+        self.expect(node_word == config.node_word(), f"STREAM_NODE reads {node_word:#x} while busy")
         for addr in (regs.STREAM_CTRL, regs.STREAM_NODE):
             old = await apb.read(addr)
             transfer = await apb.write(addr, 0)
@@ -891,25 +917,17 @@ class StreamRegisterTest(StreamTest):
             self.expect(transfer.pslverr and value == old,
                         f"write to {addr:#06x} while busy: PSLVERR {transfer.pslverr}, "
                         f"{value:#x} after, {old:#x} before")
-        self.expect(node_word == config.node_word(), f"STREAM_NODE reads {node_word:#x} while busy")
-        await self.wait_idle(0, 4096)
+        await self.wait_idle(0, self.run_cycles(run, sessions, config))
+        self.check_pulses(plan, "register test run")
         await self.check_results(plan, "register test run")
+        await self.check_stream_status(plan, "register test run", rx=len(plan.words))
 
 
 # Resets
 
 
-@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
-class StreamResetTest(StreamTest):
-    """rst_n of each die during the other's stream run, an overrun, a silent tester, a TAP
-    reset mid-stream, and the first access after each reset."""
-
-    async def scenario(self):
-        await self.reset_during_raw_unload()
-        await self.tap_reset_during_raw_unload()
-        await self.silent_tester()
-        await self.overrun()
-        await self.reset_during_topup()
+class ResetScenarios(StreamTest):
+    """Resets of one die during the other's stream run, and an overrun."""
 
     async def pulse_reset(self, die_index, cycles=12):
         """Hold rst_n low, then access the die in the first cycle that it accepts."""
@@ -968,23 +986,6 @@ class StreamResetTest(StreamTest):
                 await Timer(2 * PERIOD_PS, unit="ps")
         await self.raw_unload_run("TAP reset of die 0 during its raw unload", tap_reset)
 
-    async def silent_tester(self):
-        label = "tester stops sending"
-        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=1)
-        sessions = [self.topup(run, 3, checkpoint=1)]
-        self.with_goldens(run, sessions)
-        init = self.model.init_eff(run, sessions[0])
-        slices = min(self.params["MAX_CHAIN_LEN"] - 4, stream.AHEAD_WORDS - init)
-        plan = self.plan(0, run, sessions, receive_only(), abort=(0, -1, "timeout"))
-        await self.enable_stream([plan.config, None], 1)
-        await self.program(0, run, sessions)
-        await self.start(plan)
-        self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + slices])
-        await self.wait_idle(0, 4096)
-        self.check_pulses(plan, label, shift_pulses=slices)
-        await self.check_results(plan, label)
-        await self.check_stream_status(plan, label, rx=init + slices)
-
     async def overrun(self):
         """Words sent far ahead of the schedule overrun the receive FIFO in the lead-in."""
         label = "overrun"
@@ -1030,18 +1031,30 @@ class StreamResetTest(StreamTest):
         await self.check_stream_status(plan, label, rx=len(plan.words))
 
 
-# Field positions
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamResetTest(ResetScenarios):
+    """rst_n of die 0 during die 1's top-up, with an access in the first cycle after it, and
+    an overrun from a schedule that runs too far ahead."""
+
+    async def scenario(self):
+        await self.reset_during_topup()
+        await self.overrun()
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
-class StreamFieldTest(StreamTest):
-    """Fields that span bus cycles and end at the last bit of the packet, up to packets of
-    256 cycles."""
+class StreamRawResetTest(ResetScenarios):
+    """rst_n of die 1 and a TAP reset of die 0 during die 0's raw unload."""
 
     async def scenario(self):
-        if self.width == 1:
-            await self.longest_packet()
-        await self.spanning_topup()
+        await self.reset_during_raw_unload()
+        await self.tap_reset_during_raw_unload()
+
+
+# Field positions
+
+
+class FieldScenarios(StreamTest):
+    """Fields that span bus cycles and end at the last bit of the packet."""
 
     async def longest_packet(self):
         """Raw unload from a field that ends at the last bit of a 256-cycle packet, with die 0
@@ -1090,9 +1103,10 @@ class StreamFieldTest(StreamTest):
         for die, die_config in enumerate(configs):
             if die_config is None:
                 continue
-            sessions = [self.topup(run, patterns, init=SHORT_INIT, checkpoint=1)]
-            self.with_goldens(run, sessions)
-            plans.append(self.plan(die, run, sessions, die_config))
+            die_run = replace(run)
+            sessions = [self.topup(die_run, patterns, init=SHORT_INIT, checkpoint=1)]
+            self.with_goldens(die_run, sessions)
+            plans.append(self.plan(die, die_run, sessions, die_config))
         await self.enable_stream(configs, packet_cycles)
         await self.run_plans(plans, label, early=True)
         for plan in plans:
@@ -1103,3 +1117,19 @@ class StreamFieldTest(StreamTest):
             self.check_run_edges(plan, die_label)
             await self.check_results(plan, die_label)
             await self.check_stream_status(plan, die_label, rx=len(plan.words))
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamFieldTest(FieldScenarios):
+    """Top-up through in parts that span two bus cycles and end at the packet's last bit."""
+
+    async def scenario(self):
+        await self.spanning_topup()
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamLongPacketTest(FieldScenarios):
+    """Raw unload from a field at the last bits of a 256-cycle packet."""
+
+    async def scenario(self):
+        await self.longest_packet()

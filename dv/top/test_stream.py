@@ -9,19 +9,35 @@ from dv.top.builds import STREAM_BUILDS, STREAM_SOURCES, STREAM_TOPLEVEL
 
 TEST_MODULE = "dv.top.stream_tests"
 
-# Each build is compiled once, and each group runs its tests in one simulation
+# Each build is compiled once, and each group runs its tests in one simulation. A failed
+# bound assertion stops the whole simulation, so the tests that meet a known checker
+# failure run in groups of their own.
 GROUPS = {
     "stream_small_topup": ("stream_small", ["StreamTopUpTest"]),
-    "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
-    "stream_small_abort": ("stream_small", ["StreamAbortTest"]),
     "stream_small_config": ("stream_small", ["StreamConfigTest", "StreamRegisterTest"]),
+    "stream_small_abort": ("stream_small", ["StreamInitAbortTest"]),
     "stream_small_reset": ("stream_small", ["StreamResetTest"]),
-    "stream_wide": ("stream_wide", ["StreamTopUpTest", "StreamFieldTest", "StreamRerunTest"]),
+    "stream_small_wait": ("stream_small", ["StreamWaitAbortTest"]),
+    "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
+    "stream_small_raw_reset": ("stream_small", ["StreamRawResetTest"]),
+    "stream_wide": ("stream_wide", ["StreamTopUpTest", "StreamFieldTest"]),
+    "stream_wide_rerun": ("stream_wide", ["StreamRerunTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
+    "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
 }
 
-# Groups that fail on the present design or specification, with the reason
-KNOWN_FAILURES = {}
+# Tests that fail on the present design, with the reason, kept as strict expected failures
+LOAD_WAIT = ("bdf_occ_checker shift_pulse_present fails when a load waits for a word, "
+             "which the specification allows in stream mode")
+RAW_STROBE = ("bdf_shift_checker raw_slice_gives_strobe fails in a streamed raw unload, "
+              "where the specification keeps chan_strobe low")
+KNOWN_FAILURES = {
+    ("stream_small_wait", "StreamWaitAbortTest"): LOAD_WAIT,
+    ("stream_small_rerun", "StreamRerunTest"): RAW_STROBE,
+    ("stream_small_raw_reset", "StreamRawResetTest"): RAW_STROBE,
+    ("stream_wide_rerun", "StreamRerunTest"): RAW_STROBE,
+    ("stream_narrow_raw", "StreamLongPacketTest"): RAW_STROBE,
+}
 
 
 _cache = {}
