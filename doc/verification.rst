@@ -267,32 +267,63 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
      - ``stream_small``, ``stream_wide``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
        the same packet, every raw word
-   * - ``StreamAbortTest``
+   * - ``StreamInitAbortTest``
      - ``stream_small``
-     - ABORT and timeout in an INIT wait that falls on a capture slot (every domain's
-       pulses of the window, the exit after ``SE_POST``), in a load wait and in a
-       raw-unload wait (``PACKET_CYCLES`` 16 at ``DIV`` 2), then a retry with stale words
-       in the receive FIFO at START
+     - ABORT and timeout in an INIT wait on a capture slot (every domain's pulses of the
+       window, the exit request after ``SE_POST`` and the abort), then a retry with eight
+       stale words in the receive FIFO at START
+   * - ``StreamWaitAbortTest``
+     - ``stream_small``
+     - ABORT and timeout in a load wait, a tester that stops sending ended by the
+       timeout, and ABORT and timeout in a raw-unload wait (``PACKET_CYCLES`` 16 at
+       ``DIV`` 2), with every raw word on the bus the next one of the re-run
    * - ``StreamConfigTest``
      - ``stream_small``
      - codes 19 to 24: timeout off, field past the end, node or part off for top-up and
-       re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16, and the overrun flag
-       set by words sent in pin mode (``STICKY`` bit 7 alone), each with no test entry
+       re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16, a top-up session after a
+       re-run, and the overrun flag set by words sent in pin mode (``STICKY`` bit 7
+       alone), each with no test entry
    * - ``StreamRegisterTest``
      - ``stream_small``
      - reset values, ``PARAM4``, every ``STREAM_NODE`` field refused while the node is
-       enabled and unchanged, read-only words, every stream register refused while busy
+       enabled and unchanged, read-only words, both writable stream registers refused
+       while busy
    * - ``StreamResetTest``
      - ``stream_small``
-     - ``rst_n`` of die 1 during die 0's raw unload and of die 0 during die 1's top-up,
-       a TAP reset (``trst_n`` and five ``tms`` cycles) during a raw unload, a silent
-       tester ended by the timeout, an overrun from words sent too far ahead (abort
-       source 4, ``STICKY`` bits 2 and 7), and an access in the first cycle after each
-       ``rst_n`` release
+     - ``rst_n`` of each die during the other's top-up, with an access in the first cycle
+       that the reset die accepts after it, and an overrun from words sent too far ahead
+       (abort source 4, ``STICKY`` bits 2 and 7)
+   * - ``StreamRawResetTest``
+     - ``stream_small``
+     - ``rst_n`` of each die during the other's raw unload, with an access after it, and a
+       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload
    * - ``StreamFieldTest``
-     - ``stream_narrow``, ``stream_wide``
+     - ``stream_wide``, ``stream_narrow``
+     - top-up in parts that span two bus cycles or end at the packet's last bit, at 32
+       lanes, and on one lane in a 3-cycle packet
+   * - ``StreamLongPacketTest``
+     - ``stream_narrow``
      - a raw unload from a field at the last three bits of a 256-cycle packet on one
-       lane, and top-up in parts that span two bus cycles or end at the packet's last bit
+       lane, with die 0's node off
+
+A failed bound assertion stops the whole simulation, so the tests that meet a known
+checker failure run in groups of their own, as strict expected failures in
+``dv/top/test_stream.py``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``StreamWaitAbortTest``
+     - ``bdf_occ_checker`` reports ``shift_pulse_present`` as soon as a load waits for a
+       word. The checker expects every shift period to last ``DIV`` cycles, and the
+       specification lets a streamed load stretch it.
+   * - ``StreamRerunTest``, ``StreamRawResetTest``, ``StreamLongPacketTest``
+     - ``bdf_shift_checker`` reports ``raw_slice_gives_strobe`` at the first slice of a
+       streamed raw unload. The checker expects ``chan_strobe`` with every raw slice, and
+       the specification keeps it low in stream mode.
 
 The builds keep the chains short: ``stream_small`` is the small build with 16-cell
 chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and

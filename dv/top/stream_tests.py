@@ -951,26 +951,33 @@ class ResetScenarios(StreamTest):
         ctrl = await die.apb.read(regs.STREAM_CTRL)
         self.expect(ctrl == 0, f"die {die_index}: STREAM_CTRL {ctrl:#x} after rst_n")
 
-    async def raw_unload_run(self, label, disturb):
+    async def raw_unload_run(self, label, run_die, disturb):
+        """A re-run on one die, transmitting beside the other die's in part, disturbed once
+        20 raw words have arrived."""
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
         sessions = self.rerun_sessions()
-        configs, packet_cycles = mixed_layout(self.channels, self.width)
-        plan = self.plan(0, run, sessions, configs[0])
-        monitors = await self.enable_stream([configs[0], configs[1]], packet_cycles)
-        await self.program(0, run, sessions)
+        part = self.channels + 1
+        packet_cycles = shared_packet(self.channels, self.width)
+        configs = [None, None]
+        configs[run_die] = transmit_only(part * run_die, packet_cycles)
+        configs[1 - run_die] = receive_only(part * (1 - run_die), packet_cycles)
+        plan = self.plan(run_die, run, sessions, configs[run_die])
+        monitors = await self.enable_stream(configs, packet_cycles)
+        await self.program(run_die, run, sessions)
         await self.start(plan)
-        while len(monitors[0].words) < 20:
+        while len(monitors[run_die].words) < 20:
             await Timer(32 * PERIOD_PS, unit="ps")
         await disturb()
-        await self.wait_idle(0, self.run_cycles(run, sessions, configs[0]))
+        await self.wait_idle(run_die, self.run_cycles(run, sessions, configs[run_die]))
         await Timer(64 * PERIOD_PS, unit="ps")
-        expected = self.check_raw(plan, monitors[0], label)
+        expected = self.check_raw(plan, monitors[run_die], label)
+        self.check_run_edges(plan, label)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=0, tx=len(expected))
 
-    async def reset_during_raw_unload(self):
-        await self.raw_unload_run("rst_n of die 1 during die 0's raw unload",
-                                  lambda: self.pulse_reset(1))
+    async def reset_during_raw_unload(self, run_die):
+        await self.raw_unload_run(f"rst_n of die {1 - run_die} during die {run_die}'s raw unload",
+                                  run_die, lambda: self.pulse_reset(1 - run_die))
 
     async def tap_reset_during_raw_unload(self):
         async def tap_reset():
@@ -984,7 +991,7 @@ class ResetScenarios(StreamTest):
                 await Timer(2 * PERIOD_PS, unit="ps")
                 die.signal("tck").value = 0
                 await Timer(2 * PERIOD_PS, unit="ps")
-        await self.raw_unload_run("TAP reset of die 0 during its raw unload", tap_reset)
+        await self.raw_unload_run("TAP reset of die 0 during its raw unload", 0, tap_reset)
 
     async def overrun(self):
         """Words sent far ahead of the schedule overrun the receive FIFO in the lead-in."""
@@ -1009,44 +1016,49 @@ class ResetScenarios(StreamTest):
         status = await die.apb.read(regs.STREAM_STATUS)
         self.expect(status & regs.STREAM_OVERRUN, f"{label}: STREAM_STATUS {status:#x}")
 
-    async def reset_during_topup(self):
-        label = "rst_n of die 0 during die 1's top-up"
+    async def reset_during_topup(self, run_die):
+        reset_die = 1 - run_die
+        label = f"rst_n of die {reset_die} during die {run_die}'s top-up"
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
         sessions = [self.topup(run, 24, checkpoint=6)]
         self.with_goldens(run, sessions)
         configs, packet_cycles = topup_layout(self.channels, self.width)
-        plan = self.plan(1, run, sessions, configs[1])
-        edges = {1: self.take_edges(plan)}
+        plan = self.plan(run_die, run, sessions, configs[run_die])
+        edges = {run_die: self.take_edges(plan)}
         await self.enable_stream(configs, packet_cycles)
 
         async def disturb():
             await Timer(600 * PERIOD_PS, unit="ps")
-            await self.pulse_reset(0)
+            await self.pulse_reset(reset_die)
 
         disturber = cocotb.start_soon(disturb())
         await self.run_plans([plan], label, take_edges=edges)
         await disturber
         self.check_pulses(plan, label)
+        self.check_run_edges(plan, label)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=len(plan.words))
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamResetTest(ResetScenarios):
-    """rst_n of die 0 during die 1's top-up, with an access in the first cycle after it, and
-    an overrun from a schedule that runs too far ahead."""
+    """rst_n of each die during the other's top-up, with an access in the first cycle after
+    it, and an overrun from a schedule that runs too far ahead."""
 
     async def scenario(self):
-        await self.reset_during_topup()
+        for run_die in (1, 0):
+            await self.reset_during_topup(run_die)
         await self.overrun()
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamRawResetTest(ResetScenarios):
-    """rst_n of die 1 and a TAP reset of die 0 during die 0's raw unload."""
+    """rst_n of each die during the other's raw unload, and a TAP reset of die 0 during its
+    own raw unload."""
 
     async def scenario(self):
-        await self.reset_during_raw_unload()
+        for run_die in (0, 1):
+            await self.reset_during_raw_unload(run_die)
         await self.tap_reset_during_raw_unload()
 
 
