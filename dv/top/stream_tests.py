@@ -804,21 +804,32 @@ class StreamConfigTest(StreamTest):
         await self.overrun_refusal(run, [topup, topup])
 
     async def refused(self, label, run, sessions, config, packet_cycles):
+        """A refused START: no test entry, and irq within the check's bound."""
+        run = replace(run, irq_en=regs.STICKY_CONFIG_ERROR)
         config.packet_cycles = packet_cycles
         plan = self.plan(0, run, sessions, config)
         code = plan.result.error_code
         if not self.expect(code != 0, f"{label}: the model accepts the run"):
             return
+        die = self.die(0)
         await self.disable_nodes()
-        await self.die(0).apb.write_all(regs.stream_writes(config))
+        await die.apb.write_all(regs.stream_writes(config))
         await self.program(0, run, sessions)
         await self.start(plan)
         await self.wait_idle(0, 1024)
-        requests = self.die(0).logs["rst_req"].bit_rises(0, plan.start_edge)
-        entered = self.die(0).logs["cut_test_mode"].high_since(self.die(0).clock.edge_time(plan.start_edge))
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        entered = die.logs["cut_test_mode"].high_since(die.clock.edge_time(plan.start_edge))
         self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
-        self.progress(f"{label}: expecting code {code} in session {plan.result.error_session}")
+
+        # The check ends before the test entry edge, and irq follows STICKY one edge later
+        rises = die.logs["irq"].bit_rises(0, plan.start_edge)
+        limit = plan.start_edge + config_check.stream_check_cycles(self.params) + 2
+        self.expect(rises and rises[0] <= limit, f"{label}: irq rose at {rises[:1]}, START at "
+                    f"{plan.start_edge}, limit {limit}")
+        self.progress(f"{label}: code {code} in session {plan.result.error_session}, irq after "
+                      f"{rises[0] - plan.start_edge if rises else '-'} cycles")
         await self.check_results(plan, label)
+        await die.apb.write(regs.IRQ_EN, 0)
 
     async def overrun_refusal(self, run, sessions):
         """Words sent in pin mode with nobody taking them overrun the receive FIFO."""
