@@ -235,6 +235,26 @@ def test_schedule_margins(div_sel):
         assert margins.ok, f"DIV {run.div}, phase {phase}: late {margins.late[:4]}, " \
             f"{margins.most_held} held"
     progress(f"DIV {run.div}: {len(take_edges)} words, schedule margins kept")
+def test_schedule_margins_catch_a_bad_tester():
+    """A tester that ignores the 24-word rule overfills the FIFO, and one that sends each
+    word just before its take edge is late."""
+    params = SMALL
+    run = Globals(sessions=1, div_sel=0, timeout=1)
+    sessions = [topup(patterns=4)]
+    config = receive()
+    take_edges = stream.StreamRunTimeline(run, sessions, params, config).take_edges()
+    packet_format = stream.PacketFormat(params["SSN_WIDTH"], 1)
+    field = stream.Field.of(config, params["NUM_CHANNELS"])
+
+    def write_edge(packet):
+        return packet_format.write_cycle(field, packet)
+    eager = stream.tester_schedule([0] * len(take_edges), write_edge)
+    margins = stream.schedule_margins(take_edges, [write_edge(p) for p in eager])
+    assert not margins.ok and margins.most_held > stream.MAX_HELD_WORDS
+    tardy = [take - 4 for take in take_edges]
+    assert stream.schedule_margins(take_edges, tardy).late == list(range(len(take_edges)))
+
+
 def test_stream_run_outcome():
     params = SMALL
     sweep = SweepCutModel(params["NUM_CHAINS"], params["MAX_CHAIN_LEN"], params["NUM_DOMAINS"],
