@@ -270,8 +270,12 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
    * - ``StreamInitAbortTest``
      - ``stream_small``
      - ABORT and timeout in an INIT wait on a capture slot (every domain's pulses of the
-       window, the exit request after ``SE_POST`` and the abort), then a retry with eight
-       stale words in the receive FIFO at START
+       window, the exit request after ``SE_POST`` and the abort)
+   * - ``StreamStaleWordsTest``
+     - ``stream_small``
+     - a retry after a run aborted in an INIT wait, with eight stale words in the receive
+       FIFO at START, and code 20 after words sent in pin mode overran the FIFO
+       (``STICKY`` bit 7 alone), with the flag cleared by the node enable
    * - ``StreamWaitAbortTest``
      - ``stream_small``
      - ABORT and timeout in a load wait, a tester that stops sending ended by the
@@ -279,10 +283,10 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
        ``DIV`` 2), with every raw word on the bus the next one of the re-run
    * - ``StreamConfigTest``
      - ``stream_small``
-     - codes 19 to 24: timeout off, field past the end, node or part off for top-up and
-       re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16, a top-up session after a
-       re-run, and the overrun flag set by words sent in pin mode (``STICKY`` bit 7
-       alone), each with no test entry
+     - codes 19 and 21 to 24: timeout off, field past the end, node or part off for
+       top-up and re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16 and a top-up
+       session after a re-run, each with no test entry and ``irq`` before the test entry
+       edge
    * - ``StreamRegisterTest``
      - ``stream_small``
      - reset values, ``PARAM4``, every ``STREAM_NODE`` field refused while the node is
@@ -316,14 +320,17 @@ checker failure run in groups of their own, as strict expected failures in
 
    * - Test
      - Failure
-   * - ``StreamWaitAbortTest``
+   * - ``StreamWaitAbortTest``, ``StreamLongPacketTest``
      - ``bdf_occ_checker`` reports ``shift_pulse_present`` as soon as a load waits for a
-       word. The checker expects every shift period to last ``DIV`` cycles, and the
-       specification lets a streamed load stretch it.
-   * - ``StreamRerunTest``, ``StreamRawResetTest``, ``StreamLongPacketTest``
-     - ``bdf_shift_checker`` reports ``raw_slice_gives_strobe`` at the first slice of a
-       streamed raw unload. The checker expects ``chan_strobe`` with every raw slice, and
-       the specification keeps it low in stream mode.
+       word or a raw unload waits for a free transmit entry. The checker expects every
+       shift period to last ``DIV`` cycles, and the specification lets a streamed load or
+       raw unload stretch it.
+   * - ``StreamStaleWordsTest``
+     - ``bdf_async_fifo_checker`` reports ``fifo_head_pointer`` on the receive FIFO of die
+       0 about two cycles after a START that empties it while it holds words.
+
+Without the bound checkers (the same sources less ``rtl/sva``), every check of these
+three tests passes, the retry's signature and the code 20 refusal included.
 
 The builds keep the chains short: ``stream_small`` is the small build with 16-cell
 chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and

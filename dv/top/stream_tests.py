@@ -741,15 +741,61 @@ class AbortScenarios(StreamTest):
         await self.check_stream_status(plan, label, rx=init + slices)
 
 
+    async def overrun_refusal(self):
+        """Words sent in pin mode with nobody taking them overrun the receive FIFO, and START
+        in stream mode is refused with code 20."""
+        label = "overrun flag set"
+        run = Globals(sessions=2, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 2), self.topup(run, 2)]
+        config = StreamConfig(source=0, node_enable=1, receive=1, packet_cycles=1)
+        await self.enable_stream([config, None], 1)
+        field = stream.Field.of(config, self.channels)
+        first = self.env.next_packet()
+        words = [self.rng.getrandbits(self.channels) for _ in range(stream.RX_DEPTH + 8)]
+        self.env.bus.builder.put_schedule(field, range(first, first + len(words)), words)
+        await Timer((len(words) + 16) * PERIOD_PS, unit="ps")
+        apb = self.die(0).apb
+        status = await apb.read(regs.STREAM_STATUS)
+        self.expect(status & regs.STREAM_OVERRUN, f"{label}: STREAM_STATUS {status:#x} after "
+                    f"{len(words)} words with no run")
+        sticky = await apb.read(regs.STICKY)
+        self.expect(sticky == regs.STICKY_STREAM_ERROR, f"{label}: STICKY {sticky:#x} in pin "
+                    f"mode, expected only bit 7")
+        await self.clear_sticky(0)
+        await apb.write(regs.STREAM_CTRL, regs.STREAM_SOURCE | regs.STREAM_NODE_ENABLE)
+        stream_config = StreamConfig(source=1, node_enable=1, receive=1, packet_cycles=1,
+                                     overrun=1)
+        await self.program(0, run, sessions)
+        plan = self.plan(0, run, sessions, stream_config)
+        await self.start(plan)
+        await self.wait_idle(0, 1024)
+        await self.check_results(plan, label)
+
+        # Clearing the node enable clears the flag
+        await apb.write(regs.STREAM_CTRL, 0)
+        await Timer(16 * PERIOD_PS, unit="ps")
+        status = await apb.read(regs.STREAM_STATUS)
+        self.expect(status == 0, f"{label}: STREAM_STATUS {status:#x} after the node enable "
+                    "cleared")
+
+
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamInitAbortTest(AbortScenarios):
-    """ABORT and timeout in an INIT wait on a capture slot, then a retry after an aborted
-    run with stale words in the receive FIFO."""
+    """ABORT and timeout in an INIT wait on a capture slot."""
 
     async def scenario(self):
         for source in ("key", "timeout"):
             await self.init_wait(source)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamStaleWordsTest(AbortScenarios):
+    """START with words in the receive FIFO: a retry after an aborted run with stale words,
+    and a refusal with code 20 after words overran the FIFO in pin mode."""
+
+    async def scenario(self):
         await self.retry()
+        await self.overrun_refusal()
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
@@ -801,7 +847,6 @@ class StreamConfigTest(StreamTest):
         ]
         for label, case_run, sessions, config, packet_cycles in cases:
             await self.refused(label, case_run, sessions, config, packet_cycles)
-        await self.overrun_refusal(run, [topup, topup])
 
     async def refused(self, label, run, sessions, config, packet_cycles):
         """A refused START: no test entry, and irq within the check's bound."""
@@ -830,41 +875,6 @@ class StreamConfigTest(StreamTest):
                       f"{rises[0] - plan.start_edge if rises else '-'} cycles")
         await self.check_results(plan, label)
         await die.apb.write(regs.IRQ_EN, 0)
-
-    async def overrun_refusal(self, run, sessions):
-        """Words sent in pin mode with nobody taking them overrun the receive FIFO."""
-        label = "overrun flag set"
-        config = StreamConfig(source=0, node_enable=1, receive=1, packet_cycles=1)
-        await self.enable_stream([config, None], 1)
-        field = stream.Field.of(config, self.channels)
-        first = self.env.next_packet()
-        words = [self.rng.getrandbits(self.channels) for _ in range(stream.RX_DEPTH + 8)]
-        self.env.bus.builder.put_schedule(field, range(first, first + len(words)), words)
-        await Timer((len(words) + 16) * PERIOD_PS, unit="ps")
-        apb = self.die(0).apb
-        status = await apb.read(regs.STREAM_STATUS)
-        self.expect(status & regs.STREAM_OVERRUN, f"{label}: STREAM_STATUS {status:#x} after "
-                    f"{len(words)} words with no run")
-        sticky = await apb.read(regs.STICKY)
-        self.expect(sticky == regs.STICKY_STREAM_ERROR, f"{label}: STICKY {sticky:#x} in pin "
-                    f"mode, expected only bit 7")
-        await self.clear_sticky(0)
-        await apb.write(regs.STREAM_CTRL, regs.STREAM_SOURCE | regs.STREAM_NODE_ENABLE)
-        stream_config = StreamConfig(source=1, node_enable=1, receive=1, packet_cycles=1,
-                                     overrun=1)
-        await self.program(0, run, sessions)
-        plan = self.plan(0, run, sessions, stream_config)
-        await self.start(plan)
-        await self.wait_idle(0, 1024)
-        await self.check_results(plan, label)
-
-        # Clearing the node enable clears the flag
-        await apb.write(regs.STREAM_CTRL, 0)
-        await Timer(16 * PERIOD_PS, unit="ps")
-        status = await apb.read(regs.STREAM_STATUS)
-        self.expect(status == 0, f"{label}: STREAM_STATUS {status:#x} after the node enable "
-                    "cleared")
-
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamRegisterTest(StreamTest):

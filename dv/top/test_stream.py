@@ -16,6 +16,7 @@ GROUPS = {
     "stream_small_topup": ("stream_small", ["StreamTopUpTest"]),
     "stream_small_config": ("stream_small", ["StreamConfigTest", "StreamRegisterTest"]),
     "stream_small_abort": ("stream_small", ["StreamInitAbortTest"]),
+    "stream_small_stale": ("stream_small", ["StreamStaleWordsTest"]),
     "stream_small_reset": ("stream_small", ["StreamResetTest"]),
     "stream_small_wait": ("stream_small", ["StreamWaitAbortTest"]),
     "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
@@ -27,16 +28,14 @@ GROUPS = {
 }
 
 # Tests that fail on the present design, with the reason, kept as strict expected failures
-LOAD_WAIT = ("bdf_occ_checker shift_pulse_present fails when a load waits for a word, "
-             "which the specification allows in stream mode")
-RAW_STROBE = ("bdf_shift_checker raw_slice_gives_strobe fails in a streamed raw unload, "
-              "where the specification keeps chan_strobe low")
+WAIT = ("bdf_occ_checker shift_pulse_present fails when a load waits for a word or a raw "
+        "unload waits for a free transmit entry, which the specification allows in stream mode")
+STALE = ("bdf_async_fifo_checker fifo_head_pointer fails when START empties a receive FIFO "
+         "that holds words")
 KNOWN_FAILURES = {
-    ("stream_small_wait", "StreamWaitAbortTest"): LOAD_WAIT,
-    ("stream_small_rerun", "StreamRerunTest"): RAW_STROBE,
-    ("stream_small_raw_reset", "StreamRawResetTest"): RAW_STROBE,
-    ("stream_wide_rerun", "StreamRerunTest"): RAW_STROBE,
-    ("stream_narrow_raw", "StreamLongPacketTest"): RAW_STROBE,
+    ("stream_small_wait", "StreamWaitAbortTest"): WAIT,
+    ("stream_narrow_raw", "StreamLongPacketTest"): WAIT,
+    ("stream_small_stale", "StreamStaleWordsTest"): STALE,
 }
 
 
