@@ -12,7 +12,7 @@ from pyuvm import uvm_test
 from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
-from dv.model.lbist_model import LbistModel
+from dv.model.lbist_model import LbistModel, RunResult
 from dv.model.regs import Globals, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
@@ -96,6 +96,7 @@ class StreamTest(uvm_test):
         self.failures = []
         self.channels = p["NUM_CHANNELS"]
         self.width = p["SSN_WIDTH"]
+        self.last_results = {}
 
     async def run_phase(self):
         self.raise_objection()
@@ -173,6 +174,10 @@ class StreamTest(uvm_test):
         return run
 
     def plan(self, die, run, sessions, config, abort=None, overrun=False, prior=None):
+        """The model's outcome of a run on one die. A refused START keeps the records of the
+        die's last run, and STICKY is cleared after every check."""
+        if prior is None and die in self.last_results:
+            prior = RunResult(records=list(self.last_results[die].records))
         result = stream.stream_run(self.model, run, sessions, self.cut_model, config, abort=abort,
                                    overrun=overrun, prior=prior)
         return RunPlan(die, run, sessions, config, result)
@@ -295,6 +300,7 @@ class StreamTest(uvm_test):
                 self.expect(value == expected[word], f"{label}: session {session} record word "
                             f"{word} is {value:#x}, expected {expected[word]:#x}")
         await apb.write(regs.STICKY, regs.STICKY_MASK)
+        self.last_results[plan.die] = result
 
     async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
         apb = self.die(plan.die).apb
@@ -959,6 +965,7 @@ class ResetScenarios(StreamTest):
         for _ in range(cycles):
             await FallingEdge(clk)
         die.signal("rst_n").value = 1
+        self.last_results.pop(die_index, None)
         release = die.clock.edge
         for _ in range(2):
             await RisingEdge(clk)
