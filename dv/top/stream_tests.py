@@ -22,7 +22,6 @@ POLL_CYCLES = 64
 ENABLE_LIMIT = 64
 TX_DRAIN_PACKETS = 16
 SHORT_INIT = 4
-EXIT_LATENCY = 6
 
 # Pulse program of four capture slots: domain 0 in slots 0 and 1, domain 1 in 2 and 3
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
@@ -608,40 +607,51 @@ class AbortScenarios(StreamTest):
 
         # ABORT once window 0 has begun, while the INIT word after the last one sent waits
         die = self.die(0)
+        transfer = None
         if source == "key":
             w0 = await self.wait_change(die, "cut_se", plan.start_edge, rising=False)
             transfer = await die.apb.write(regs.CTRL, regs.ABORT_KEY)
-            pending = (transfer.complete_edge, transfer.complete_edge + 2)
             self.progress(f"{label}: ABORT accepted at edge {transfer.complete_edge}, W0 at {w0}")
-        else:
-            expiry = plan.start_edge + 1024 * timeout
-            pending = (expiry, expiry)
         await self.wait_idle(0, 4096)
         self.check_pulses(plan, label, last_load=0, last_window=True)
-        self.check_exit(plan, label, load_timeline, pending)
+        self.check_exit(plan, label, self.pending_edges(plan, source, transfer), load_timeline)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent)
         return plan, sent
 
-    def check_exit(self, plan, label, load_timeline, pending):
-        """The exit request follows the later of the window's SE_POST and the abort, within
-        EXIT_LATENCY edges, because the specification gives no exact edge for an abort that
-        becomes pending after SE_POST."""
+    def check_exit(self, plan, label, pending, load_timeline=None):
+        """rst_req at the edge after the stop that the specification gives for an abort
+        pending from edge A in pending[0] to pending[1]: A + 3 in a load, raw-unload or late
+        INIT wait, and Q + 2 in an INIT wait of a window whose SE_POST ends at Q."""
         die = self.die(plan.die)
-        se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
-                    if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
         requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
-        if not se_falls or not requests:
-            self.fail(f"{label}: no window ({se_falls[:1]}) or no exit request ({requests[:1]})")
-            return
-        w0 = se_falls[0]
-        done = w0 + load_timeline.se_pre + load_timeline.nslot + load_timeline.se_post
-        low, high = max(done, pending[0]) + 1, max(done, pending[1]) + EXIT_LATENCY
-        self.expect(low <= requests[0] <= high, f"{label}: rst_req rose at edge {requests[0]}, "
-                    f"expected {low} to {high} (W0 {w0}, abort pending from {pending[0]} to "
-                    f"{pending[1]})")
-        self.progress(f"{label}: window done at edge {done}, abort pending from {pending[0]}, "
-                      f"rst_req at {requests[0]}")
+        window_done = None
+        if load_timeline is not None:
+            se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
+                        if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
+            if not self.expect(se_falls, f"{label}: no capture window"):
+                return
+            window_done = se_falls[0] + load_timeline.se_pre + load_timeline.nslot \
+                + load_timeline.se_post
+        expected = set()
+        for pending_edge in range(pending[0], pending[1] + 1):
+            if window_done is not None and pending_edge <= window_done - 1:
+                expected.add(window_done + 2 + 1)
+            else:
+                expected.add(pending_edge + 3 + 1)
+        self.expect(requests[:1] and requests[0] in expected, f"{label}: rst_req rose at edge "
+                    f"{requests[:1]}, expected {sorted(expected)} (abort pending from "
+                    f"{pending[0]} to {pending[1]}, window done at {window_done})")
+        self.progress(f"{label}: abort pending from {pending[0]}, window done at {window_done}, "
+                      f"rst_req at {requests[:1]}")
+
+    def pending_edges(self, plan, source, transfer=None):
+        """Edges at which an abort becomes pending: exactly S + 1024 * TIMEOUT for the
+        timeout, and at most 2 edges after the one that accepts an ABORT key."""
+        if source == "timeout":
+            expiry = plan.start_edge + 1024 * plan.run.timeout
+            return expiry, expiry
+        return transfer.complete_edge, transfer.complete_edge + 2
 
     async def load_wait(self, source):
         label = f"{source} in a load wait"
@@ -663,9 +673,12 @@ class AbortScenarios(StreamTest):
                 await Timer(16 * PERIOD_PS, unit="ps")
                 pulses = len(self.test_pulses(die, 0, plan.start_edge))
             await Timer(32 * PERIOD_PS, unit="ps")
-            await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+            transfer = await die.apb.write(regs.CTRL, regs.ABORT_KEY)
+        else:
+            transfer = None
         await self.wait_idle(0, 4096)
         self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE)
+        self.check_exit(plan, label, self.pending_edges(plan, source, transfer))
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent)
 
@@ -743,6 +756,7 @@ class AbortScenarios(StreamTest):
         self.schedule(plan, stream.topup_words(self.model, run, sessions)[:init + slices])
         await self.wait_idle(0, 4096)
         self.check_pulses(plan, label, shift_pulses=slices)
+        self.check_exit(plan, label, self.pending_edges(plan, "timeout"))
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=init + slices)
 
