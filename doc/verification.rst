@@ -20,6 +20,8 @@ Model and fixtures
      - What it provides
    * - ``dv/model``
      - register map, ring generator, phase shifter, fill, compactor, MISR, pattern timeline, configuration check and a whole-run model of BIST, top-up and diagnostic re-run sessions
+   * - ``dv/model/stream.py``
+     - packet layout, packet builder and out-part monitor of streaming scan, the stream-run edges, the tester schedule and the outcome of a stream run
    * - ``dv/cut/bdf_sweep_cut.v``
      - parameterized CUT for the sweep, with a capture function that ``dv/model/cut_sim.py`` implements independently, and an optional stuck cell (``FAULT_CELL``, ``FAULT_VALUE``) for the diagnosis tests
    * - ``dv/cut/bdf_ref_cut.v``
@@ -55,6 +57,8 @@ Test suites
      - top level with the sweep CUT and the reference CUT, listed below
    * - ``dv/top/test_rerun.py``
      - diagnostic re-runs on builds whose sweep CUT has a stuck cell, listed below
+   * - ``dv/top/test_stream.py``, ``dv/top/test_stream_model.py``
+     - packetized streaming scan on two dies chained on one bus, and the stream model's own checks, listed below
    * - ``dv/targets``
      - fault coverage and toggle rate on the reference CUT, the top-up cube generator against kyupy's fault injection
    * - ``dv/model/test_encoding.py``
@@ -205,6 +209,141 @@ expected failures in ``dv/top/test_rerun.py``):
        a raw unload. The checker allows one pattern period from ABORT to ``rst_req``,
        but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
        cycles. The checker needs a re-run allowance, which has not been made.
+
+Streaming scan tests
+--------------------
+
+The streaming tests run on ``bdf_tb_stream``, which chains two instances of
+``bdf_tb_top`` on one bus, each with its own block, sweep CUT and memory collar. Die 0
+takes ``ssn_data_in`` from the tester and die 1 takes die 0's ``ssn_data_out``, and the
+tester captures die 1's output. Each die has its own ``clk``, APB port, ``rst_n``,
+``rst_ack`` responder and JTAG pins. ``dv/top/stream_env.py`` drives ``ssn_clk`` and the
+two ``clk`` inputs at 15.625 ns, each ``clk`` with a phase of its own (3.9 ns and 11.3 ns
+after ``ssn_clk``) and a jitter of up to 250 ps on every edge that does not accumulate.
+``chan_in`` carries random noise throughout, which a block in stream mode must ignore.
+
+The tester works at the falling edge of ``ssn_clk``. It reads ``ssn_data_out`` there,
+which is what a next node would sample at the rising edge before, and sets
+``ssn_data_in`` for the next rising edge. After both nodes are enabled and show
+``STREAM_STATUS`` [2], it sends one sync cycle, and every bus cycle after it is a cycle of
+the packet stream. A packet builder puts each die's words into the in parts of their
+packets, and an out-part monitor per transmitting die collects the words whose valid bit
+is set, in order.
+
+Every word comes from the model. A top-up run takes the channel words that the pin-mode
+tests drive on ``chan_in``, load by load with the INIT words first, and a re-run sends
+the raw unload stream of the specification, stream bit ``t`` of every group as one word.
+The tester sends word ``k`` in the first packet after word ``k`` - 1's whose write edge
+``w`` is at least ``S`` + 32 and at least ``T_(k-24)`` + 8. ``w`` is the nearest nominal
+``clk`` edge of the die to the ``ssn_clk`` edge at which the node writes the word, which
+is within one cycle of the real one. ``T_k`` is the edge at which the block takes word
+``k``, from the model's load timeline placed at the edges of the specification's stream
+run timing: test entry, the lead-in start 7 edges after it (or after the end of the
+session before, with a re-run's fast-forward in front), the first shift pulse, the
+top-up lead-in extension of 32 x ``PACKET_CYCLES`` and the end ``DIV`` + 5 edges after
+the last shift pulse. These edges are kept in ``STREAM_RUN_TIMING`` in
+``dv/model/stream.py`` and nowhere else. A memory session has no end edge in the model,
+so a stream run with one cannot be scheduled. The withheld-word tests send at most 28
+words as early as the schedule allows and then stop, so the block waits at a chosen
+word.
+
+Each run is checked against the model: ``STICKY``, ``ERROR_INFO`` and every result record
+word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode load
+timeline (so the pattern period and every capture edge equal those of pin mode),
+the first shift pulse and the exit request at the edges of the stream run timing (where
+no raw unload waits), ``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``,
+every raw word, and ``chan_out`` and ``chan_strobe`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``StreamTopUpTest``
+     - ``stream_small``, ``stream_wide``
+     - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
+       accepts, one of 240 patterns, and short sessions of at most 24 words on the wide
+       build
+   * - ``StreamRerunTest``
+     - ``stream_small``, ``stream_wide``
+     - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
+       the same packet, every raw word
+   * - ``StreamInitAbortTest``
+     - ``stream_small``
+     - ABORT and timeout in an INIT wait on a capture slot (every domain's pulses of the
+       window, the exit request after ``SE_POST`` and the abort)
+   * - ``StreamStaleWordsTest``
+     - ``stream_small``
+     - a retry after a run aborted in an INIT wait, with eight stale words in the receive
+       FIFO at START, and code 20 after words sent in pin mode overran the FIFO
+       (``STICKY`` bit 7 alone), with the flag cleared by the node enable
+   * - ``StreamWaitAbortTest``
+     - ``stream_small``
+     - ABORT and timeout in a load wait, a tester that stops sending ended by the
+       timeout, and ABORT and timeout in a raw-unload wait (``PACKET_CYCLES`` 16 at
+       ``DIV`` 2), with every raw word on the bus the next one of the re-run
+   * - ``StreamConfigTest``
+     - ``stream_small``
+     - codes 19 and 21 to 24: timeout off, field past the end, node or part off for
+       top-up and re-run, ``PACKET_CYCLES`` above ``DIV``, ``INIT`` above 16 and a top-up
+       session after a re-run, each with no test entry and ``irq`` before the test entry
+       edge
+   * - ``StreamRegisterTest``
+     - ``stream_small``
+     - reset values, ``PARAM4``, every ``STREAM_NODE`` field refused while the node is
+       enabled and unchanged, read-only words, both writable stream registers refused
+       while busy
+   * - ``StreamResetTest``
+     - ``stream_small``
+     - ``rst_n`` of each die during the other's top-up, with an access in the first cycle
+       that the reset die accepts after it, and an overrun from words sent too far ahead
+       (abort source 4, ``STICKY`` bits 2 and 7)
+   * - ``StreamRawResetTest``
+     - ``stream_small``
+     - ``rst_n`` of each die during the other's raw unload, with an access after it, and a
+       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload
+   * - ``StreamFieldTest``
+     - ``stream_wide``, ``stream_narrow``
+     - top-up in parts that span two bus cycles or end at the packet's last bit, at 32
+       lanes, and on one lane in a 3-cycle packet
+   * - ``StreamLongPacketTest``
+     - ``stream_narrow``
+     - a raw unload from a field at the last three bits of a 256-cycle packet on one
+       lane, with die 0's node off
+
+A failed bound assertion stops the whole simulation, so the tests that meet a known
+checker failure run in groups of their own, as strict expected failures in
+``dv/top/test_stream.py``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``StreamWaitAbortTest``, ``StreamLongPacketTest``
+     - ``bdf_occ_checker`` reports ``shift_pulse_present`` as soon as a load waits for a
+       word or a raw unload waits for a free transmit entry. The checker expects every
+       shift period to last ``DIV`` cycles, and the specification lets a streamed load or
+       raw unload stretch it.
+   * - ``StreamStaleWordsTest``
+     - ``bdf_async_fifo_checker`` reports ``fifo_head_pointer`` on the receive FIFO of die
+       0 about two cycles after a START that empties it while it holds words.
+
+Without the bound checkers (the same sources less ``rtl/sva``), every check of these
+three tests passes, the retry's signature and the code 20 refusal included.
+
+The builds keep the chains short: ``stream_small`` is the small build with 16-cell
+chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and
+``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane. Each has one memory
+per die. The large build is not simulated here. ``dv/top/test_stream_model.py`` checks the
+model alone: the field layout at 1, 8 and 32 lanes, packets through the builder and the
+monitor, codes 19 to 24 alone and in order, the bandwidth statements of the
+specification for a large and a small die on 8 lanes (``DIV`` 2 refused with 3 bus
+cycles), the stream run edges of top-up, BIST and re-run sessions against the pattern
+timeline, the schedule margins over two top-up sessions with a BIST session between them
+at every ``DIV``, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------
