@@ -353,7 +353,8 @@ The control registers describe the bus cycle held in ``node_in_q``:
    * - Register
      - Meaning
    * - ``node_in_step_q``
-     - set in the cycle after the sync cycle, cleared while ``node_on`` is low
+     - set in the cycle after the sync cycle, cleared at the first edge that sees
+       ``node_on`` low
    * - ``node_cycle_q``
      - packet cycle, 0 to ``PACKET_CYCLES`` - 1
    * - ``node_in_rel_q``, ``node_out_rel_q``
@@ -386,7 +387,13 @@ span any number of cycles, and the same logic serves a packet of one cycle, in w
 both bases are reloaded every cycle.
 
 When ``node_on`` falls the node leaves step, clears the overrun flag and pulses
-``node_tx_empty_start``. The overrun flag is set by a word that the receive FIFO drops
+``node_tx_empty_start``. A bus cycle is handled at the edge after the one that samples it,
+and ``node_in_step_q`` alone marks the cycles to handle, so the cycle sampled at the last
+edge with ``node_on`` high is still handled when ``node_on`` is already low. Its out-part
+bits are filled, and a word whose last in-part bit it holds is offered to the receive
+FIFO. A transmit word is taken only at an edge that sees ``node_on`` high. A word taken at
+the last such edge for a part that spans later cycles is sent only in part, and the
+emptying that follows clears the transmit FIFO anyway. The overrun flag is set by a word that the receive FIFO drops
 while full and not emptying.
 
 FIFOs

@@ -99,13 +99,16 @@ module bdf_ssn_node #(
   end
 
   // Find packet starts
-  wire node_active = node_on_sync && node_in_step_q;
+  // A bus cycle is handled at the edge after the one that samples it. In step falls at the
+  // first edge that sees the enable low, so the last cycle sampled while enabled is still
+  // handled, and only the take needs the enable itself.
+  wire node_active = node_in_step_q;
   wire node_sync_seen = node_on_sync && !node_in_step_q && node_in_q[0];
   wire node_packet_end = node_active && (node_cycle_q == cfg_packet_m1_q);
   wire node_packet_next = node_sync_seen || node_packet_end;
 
-  // Take the next transmit word at the edge that samples cycle 0
-  assign node_tx_take = node_packet_next && cfg_tx_en_q && tx_valid;
+  // Take the next transmit word at the edge that samples cycle 0, only while enabled
+  assign node_tx_take = node_packet_next && node_on_sync && cfg_tx_en_q && tx_valid;
 
   // Step through the packet
   // The relative positions are the bit base of the cycle in node_in_q minus the first bit

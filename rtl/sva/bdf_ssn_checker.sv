@@ -125,10 +125,13 @@ module bdf_ssn_checker #(
   assert property (@(posedge ssn_clk) disable iff (!ssn_rst_n || !ssn_armed)
       node_rx_valid |-> words_seen == 0);
 
-  // Exchange words only in step and with the part enabled
+  // Exchange words only in step and with the part enabled. A received word may still be
+  // offered at the first edge that sees the enable low, for the last cycle sampled before.
   ssn_rx_in_step :
   assert property (@(posedge ssn_clk) disable iff (!ssn_rst_n || !ssn_armed)
-      node_rx_valid |-> node_in_step && node_on && cfg_rx_en);
+      node_rx_valid |-> node_in_step && cfg_rx_en && (node_on || $past(
+      node_on
+  )));
 
   ssn_tx_take_valid :
   assert property (@(posedge ssn_clk) disable iff (!ssn_rst_n || !ssn_armed)

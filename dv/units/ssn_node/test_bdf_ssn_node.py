@@ -48,9 +48,7 @@ TESTS = [
 ]
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
-DISABLE_EDGE = ("the node stops filling its out part and offering words one edge before "
-                "node_on falls, but still takes a transmit word at that edge")
-KNOWN_FAILURES = {(build, "node_disable_strict"): DISABLE_EDGE for build in BUILDS}
+KNOWN_FAILURES = {}
 
 
 def progress(message):
