@@ -328,6 +328,9 @@ module bdf_shift_ctrl #(
   wire shift_init_first = shift_init_gap == shift_init_first_q;
 
   // Count the cycles that the INIT steps of a window have waited
+  // A long wait can run the gap counter to its top, past every fixed edge of the window.
+  // From there the lag counts down in each cycle that does not wait, so the INIT steps and
+  // slice 0 still move on by one per cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift_init_lag_q <= {GAP_BITS{1'b0}};
@@ -335,6 +338,8 @@ module bdf_shift_ctrl #(
       shift_init_lag_q <= {GAP_BITS{1'b0}};
     end else if (shift_init_wait && !shift_gap_top) begin
       shift_init_lag_q <= shift_init_lag_q + 8'd1;
+    end else if (!shift_init_wait && shift_gap_top && (shift_init_lag_q != 8'd0)) begin
+      shift_init_lag_q <= shift_init_lag_q - 8'd1;
     end
   end
 

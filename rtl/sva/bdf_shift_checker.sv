@@ -307,6 +307,11 @@ module bdf_shift_checker #(
   raw_never_with_load_slice :
   assert property (@(posedge clk) disable iff (!rst_n) shift_raw_slice |-> !shift_slice);
 
+  // A window has INIT steps, never more
+  init_steps_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_topup_inject |-> init_count_q < seq_init);
+
   // The last INIT edge is two cycles before slice 0, or earlier after a stream wait
   init_before_slice0 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -158,6 +158,39 @@ def starve_after(words):
     return supply
 
 
+def stall_once(words, cycles):
+    """Supply `words` words, then the rest once an INIT step has waited `cycles` cycles."""
+    def supply(bench, cycle):
+        arrived = len(bench.edges("shift_rx_take")) + bench.read(bench.dut.tb_rx_count)
+        return arrived < words or len(bench.edges("shift_init_wait")) >= cycles
+    return supply
+
+
+@cocotb.test()
+async def stream_long_init_wait(dut):
+    """INIT waits longer than the gap counter's range, in the lead-in and in a window."""
+    params = StreamBench(dut, StreamConfig()).params
+    length = params.max_chain_len
+    for div_sel in (0, 2):
+        cfg = StreamConfig(sessions=[Session(mode=1, patterns=3, init=16)], div_sel=div_sel,
+                           packet_m1=0)
+        for place, words in (("lead-in", 3), ("window 1", 16 + length + 3)):
+            progress(f"DIV {cfg.div}: 300 cycles without a word at INIT word 3 of the {place}")
+            bench = StreamBench(dut, cfg, supply=stall_once(words, 300))
+            await bench.reset()
+            await bench.run()
+            waited = len(bench.edges("shift_init_wait"))
+            assert waited >= 300, f"only {waited} cycles of INIT wait"
+            assert bench.edges("res_ran") == [0] and not bench.edges("res_aborted")
+            assert len(bench.edges("shift_rx_take")) == words_of_run(cfg, params), \
+                f"{len(bench.edges('shift_rx_take'))} words taken"
+            sess = cfg.session(0)
+            for w0 in bench.edges("shift_window_w0"):
+                for domain, pulses in enumerate(capture_pulses(bench, w0, cfg, sess)):
+                    assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
+                        f"window at {w0}: domain {domain} pulses {pulses}"
+
+
 def abort_when(condition):
     """Press ABORT for one cycle the first time condition holds."""
     state = {"done": False}
