@@ -73,6 +73,10 @@ bind bdf_lbist_top bdf_occ_checker #(
     .shift_load_start(shift_load_start),
     .shift_raw_first(shift_raw_first),
     .shift_window_w0(shift_window_w0),
+    .shift_cut(shift_cut),
+    .ssn_stream(ssn_stream),
+    .shift_load_wait(u_shift_ctrl.shift_load_wait),
+    .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
     .mb_domains_run(mb_domains_run),
     .occ_enable(u_occ.occ_enable_q)
 );

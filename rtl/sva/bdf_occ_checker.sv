@@ -18,6 +18,10 @@ module bdf_occ_checker #(
     input wire                   shift_load_start,
     input wire                   shift_raw_first,
     input wire                   shift_window_w0,
+    input wire                   shift_cut,
+    input wire                   ssn_stream,
+    input wire                   shift_load_wait,
+    input wire                   shift_raw_wait,
     input wire [NUM_DOMAINS-1:0] mb_domains_run,
     input wire [NUM_DOMAINS-1:0] occ_enable
 );
@@ -45,26 +49,47 @@ module bdf_occ_checker #(
   end
 
   // Expected shift pulses, anchored on slice 0 of each load and each raw unload
+  // In stream mode a load or raw unload can wait before a slice edge for a word or a free
+  // entry, and each cycle waited moves every later pulse of it by one cycle. The count to the
+  // next pulse is held one cycle after each waiting cycle, where it is never zero at any DIV,
+  // so a due pulse is never excused and pin mode stays exact. A stream abort in a wait cuts
+  // the load, so no pulse is expected after it.
   logic [3:0] shift_wait_q;
   logic [LOAD_BITS-1:0] shift_left_q;
+  logic shift_stretch_q;
   logic shift_expected;
 
   assign shift_expected = (shift_left_q != '0) && (shift_wait_q == 4'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shift_wait_q <= 4'd0;
-      shift_left_q <= '0;
-    end else if (shift_load_start || shift_raw_first) begin
-      shift_wait_q <= half - 4'd1;
-      shift_left_q <= shift_raw_first ? LOAD_BITS'(RAW_PERIODS) : LOAD_BITS'(MAX_CHAIN_LEN);
-    end else if (shift_expected) begin
-      shift_wait_q <= div - 4'd1;
-      shift_left_q <= shift_left_q - 1'b1;
-    end else if (shift_wait_q != 4'd0) begin
-      shift_wait_q <= shift_wait_q - 4'd1;
+      shift_wait_q    <= 4'd0;
+      shift_left_q    <= '0;
+      shift_stretch_q <= 1'b0;
+    end else begin
+      shift_stretch_q <= ssn_stream && (shift_load_wait || shift_raw_wait);
+      if (shift_load_start || shift_raw_first) begin
+        shift_wait_q <= half - 4'd1;
+        shift_left_q <= shift_raw_first ? LOAD_BITS'(RAW_PERIODS) : LOAD_BITS'(MAX_CHAIN_LEN);
+      end else if (shift_cut) begin
+        shift_wait_q <= 4'd0;
+        shift_left_q <= '0;
+      end else if (shift_expected) begin
+        shift_wait_q <= div - 4'd1;
+        shift_left_q <= shift_left_q - 1'b1;
+      end else if (shift_wait_q != 4'd0 && !shift_stretch_q) begin
+        shift_wait_q <= shift_wait_q - 4'd1;
+      end
     end
   end
+
+  // Periods stretch only in stream mode, and never over a due pulse
+  shift_wait_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_load_wait || shift_raw_wait |-> ssn_stream);
+
+  shift_stretch_off_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_stretch_q |-> !shift_expected);
 
   // Edges since W0 of the capture window, with the program kept from W0 on
   logic [5:0] capture_age_q;

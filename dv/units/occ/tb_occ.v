@@ -182,6 +182,10 @@ module tb_occ #(
       .shift_load_start(shift_load_start),
       .shift_raw_first (shift_raw_first),
       .shift_window_w0 (shift_window_w0),
+      .shift_cut       (shift_cut),
+      .ssn_stream      (1'b0),
+      .shift_load_wait (u_shift_ctrl.shift_load_wait),
+      .shift_raw_wait  (u_shift_ctrl.shift_raw_wait),
       .mb_domains_run  ({NUM_DOMAINS{1'b0}}),
       .occ_enable      (u_occ.occ_enable_q)
   );

@@ -372,4 +372,30 @@ module bdf_tb_seq_stream #(
       .shift_raw_wait(u_shift_ctrl.shift_raw_wait)
   );
 
+  bdf_occ_checker #(
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .NUM_CHAINS   (NUM_CHAINS),
+      .NUM_CHANNELS (NUM_CHANNELS)
+  ) u_occ_checker (
+      .clk(u_seq.u_clock_hold.clk_held),
+      .rst_n(rst_n),
+      .seq_gates_open(seq_gates_open),
+      .seq_div_sel(seq_div_sel),
+      .seq_se_pre(seq_se_pre),
+      .seq_nslot(seq_nslot),
+      .seq_domains(seq_domains),
+      .seq_pulse_count(seq_pulse_count),
+      .seq_pulse_start(seq_pulse_start),
+      .shift_load_start(shift_load_start),
+      .shift_raw_first(shift_raw_first),
+      .shift_window_w0(shift_window_w0),
+      .shift_cut(shift_cut),
+      .ssn_stream(rf_ssn_source),
+      .shift_load_wait(u_shift_ctrl.shift_load_wait),
+      .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
+      .mb_domains_run({NUM_DOMAINS{memory_active}}),
+      .occ_enable(u_occ.occ_enable_q)
+  );
+
 endmodule

@@ -125,30 +125,39 @@ async def stream_waits(dut):
     """Loads, INIT steps and raw unloads wait for the stream and then go on."""
     rng = random.Random(7)
     kinds = set()
-    for supply_rate, drain_rate in [(0.3, 0.1), (0.6, 0.4), (0.1, 0.05)]:
-        progress(f"waits with a word in {supply_rate:.0%} and a free entry in {drain_rate:.0%} "
-                 f"of the cycles")
-        bench = StreamBench(dut, WAIT_CONFIG, supply=lambda b, c: rng.random() < supply_rate,
+    by_div = {}
+    # The bound clock controller checker follows every stretched shift period at each DIV
+    rates = [(1, 0.3, 0.1), (1, 0.6, 0.4), (1, 0.1, 0.05), (0, 0.3, 0.1), (2, 0.08, 0.05)]
+    for div_sel, supply_rate, drain_rate in rates:
+        # Keep the session timeout well past the slowest run
+        cfg = replace(WAIT_CONFIG, div_sel=div_sel, timeout=1024)
+        progress(f"waits at DIV {cfg.div} with a word in {supply_rate:.0%} and a free entry in "
+                 f"{drain_rate:.0%} of the cycles")
+        bench = StreamBench(dut, cfg, supply=lambda b, c: rng.random() < supply_rate,
                             drain=lambda b, c: rng.random() < drain_rate)
         await bench.reset()
         await bench.run(limit=400000)
         params = bench.params
-        kinds |= {name for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]
-                  if bench.edges(name)}
-        assert bench.edges("res_ran") == list(range(len(WAIT_CONFIG.sessions)))
+        seen = {name for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]
+                if bench.edges(name)}
+        kinds |= seen
+        by_div[cfg.div] = by_div.get(cfg.div, set()) | seen
+        assert bench.edges("res_ran") == list(range(len(cfg.sessions)))
         assert not bench.edges("res_aborted") and not bench.edges("shift_cut")
-        assert len(bench.edges("shift_rx_take")) == words_of_run(WAIT_CONFIG, params), \
+        assert len(bench.edges("shift_rx_take")) == words_of_run(cfg, params), \
             f"{len(bench.edges('shift_rx_take'))} words taken"
-        assert len(bench.edges("shift_tx_push")) == raw_words_of_run(WAIT_CONFIG, params)
+        assert len(bench.edges("shift_tx_push")) == raw_words_of_run(cfg, params)
         # Every window keeps its capture pulses at their edges from W0
         for w0 in bench.edges("shift_window_w0"):
             session = max(i for i, lead in enumerate(bench.edges("sess_start")) if lead < w0)
-            sess = WAIT_CONFIG.applied(session)
-            for domain, pulses in enumerate(capture_pulses(bench, w0, WAIT_CONFIG, sess)):
+            sess = cfg.applied(session)
+            for domain, pulses in enumerate(capture_pulses(bench, w0, cfg, sess)):
                 if (sess.domains >> domain) & 1:
                     assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
                         f"window at {w0}: domain {domain} pulses {pulses}"
     assert len(kinds) == 3, f"only these waits happened: {sorted(kinds)}"
+    for div, seen in by_div.items():
+        assert {"shift_load_wait", "shift_raw_wait"} <= seen, f"DIV {div}: only {sorted(seen)}"
 
 
 def starve_after(words):
@@ -423,6 +432,7 @@ SOURCES = [
     REPO_ROOT / "rtl" / "sva" / "bdf_seq_checker.sv",
     REPO_ROOT / "rtl" / "sva" / "bdf_seq_cover.sv",
     REPO_ROOT / "rtl" / "sva" / "bdf_shift_checker.sv",
+    REPO_ROOT / "rtl" / "sva" / "bdf_occ_checker.sv",
     REPO_ROOT / "dv" / "units" / "seq" / "bdf_seq_bind.sv",
     REPO_ROOT / "dv" / "units" / "seq" / "bdf_tb_seq_stream.sv",
 ]
