@@ -40,12 +40,14 @@ class Params:
     num_sessions: int
     num_mems: int
     ssn_width: int
+    num_seeds: int
+    golden_depth: int
 
     @classmethod
     def from_dut(cls, dut):
         return cls(*(int(getattr(dut, name).value) for name in (
             "MAX_CHAIN_LEN", "NUM_CHAINS", "NUM_CHANNELS", "NUM_DOMAINS", "PRPG_WIDTH",
-            "NUM_SESSIONS", "NUM_MEMS", "SSN_WIDTH")))
+            "NUM_SESSIONS", "NUM_MEMS", "SSN_WIDTH", "NUM_SEEDS", "GOLDEN_DEPTH")))
 
     @property
     def raw_periods(self):
@@ -346,8 +348,6 @@ def expected_timeline(cfg, params, start, memory_ends=(), entry=None):
 
 # Configuration check of the bench's fields, from the specification's tables
 
-NUM_SEEDS = 8
-GOLDEN_DEPTH = 32
 CAPTURE_SLOTS = 16
 STREAM_MAX_INIT = 16
 
@@ -369,9 +369,9 @@ def logic_code(sess, cfg, params):
             if start + count > CAPTURE_SLOTS:
                 return 8
     seeds = 1 if sess.reseed == 0 else ceil_div(sess.patterns, sess.reseed)
-    if sess.mode == 0 and sess.seed_base + seeds > NUM_SEEDS:
+    if sess.mode == 0 and sess.seed_base + seeds > params.num_seeds:
         return 9
-    if intervals_of(sess) > GOLDEN_DEPTH:
+    if intervals_of(sess) > params.golden_depth:
         return 10
     if sess.mode == 1 and sess.init > 64:
         return 12
@@ -384,6 +384,13 @@ def bandwidth_broken(cfg, sess, params):
     window = cfg.window(sess, params)
     return packet > div or packet * (length + init + 2) > length * div + window or \
         init > STREAM_MAX_INIT
+
+
+def bandwidth_slack(cfg, sess, params):
+    """Cycles to spare in a pattern period beyond the packets of its words and two more."""
+    length, div, packet = params.max_chain_len, cfg.div, cfg.packet_cycles
+    init = cfg.init_effective(sess, params)
+    return length * div + cfg.window(sess, params) - packet * (length + init + 2)
 
 
 def expected_check(cfg, params):
@@ -405,6 +412,7 @@ def expected_check(cfg, params):
         field = (params.num_channels + 1) * (cfg.rx_en + cfg.tx_en)
         if cfg.node_en and cfg.offset + field > cfg.packet_cycles * params.ssn_width:
             return 21, 0
+    slow_rerun = False
     for index in range(count):
         sess = cfg.session(index)
         if sess.mode == 3:
@@ -425,6 +433,7 @@ def expected_check(cfg, params):
                 return 15, index
             if cfg.stream and not (cfg.node_en and cfg.tx_en):
                 return 23, index
+            slow_rerun = slow_rerun or cfg.packet_cycles > cfg.div
             continue
         code = logic_code(sess, cfg, params)
         if code:
@@ -432,6 +441,6 @@ def expected_check(cfg, params):
         if sess.mode == 1 and cfg.stream:
             if not (cfg.node_en and cfg.rx_en):
                 return 22, index
-            if bandwidth_broken(cfg, sess, params):
+            if bandwidth_broken(cfg, sess, params) or slow_rerun:
                 return 24, index
     return 0, 0

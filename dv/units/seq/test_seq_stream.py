@@ -7,8 +7,9 @@ import cocotb
 import pytest
 
 from dv.common.runner import REPO_ROOT, run_cocotb
-from stream_bench import (Session, StreamBench, StreamConfig, expected_check,
-                          expected_timeline, measured_timeline, progress, rerun_patterns)
+from stream_bench import (Session, StreamBench, StreamConfig, bandwidth_slack, ceil_div,
+                          expected_check, expected_timeline, measured_timeline, progress,
+                          rerun_patterns)
 
 RANDOM_CHECKS = 150
 
@@ -361,6 +362,54 @@ CHECK_CASES = [
 ]
 
 
+def receive_only(**overrides):
+    """One top-up session on a node with only its receive part enabled."""
+    cfg = StreamConfig(sessions=[Session(mode=1, patterns=1, init=4)], tx_en=0)
+    for name, value in overrides.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+# Cases for the large build: 16 channels and 8 lanes, so the in part of 17 bits needs three
+# bus cycles, and both parts need five
+LARGE_CHECK_CASES = [
+    ("DIV 2 on 8 lanes, in part in 3 cycles", receive_only(div_sel=0, packet_m1=2), (24, 0)),
+    ("DIV 2 on 8 lanes, 2 cycles too short for the in part",
+     receive_only(div_sel=0, packet_m1=1), (21, 0)),
+    ("DIV 2 on 8 lanes with the default INIT", with_session(receive_only(div_sel=0, packet_m1=2),
+                                                             0, init=0), (24, 0)),
+    ("DIV 4 with a packet of 3 cycles", receive_only(div_sel=1, packet_m1=2), (0, 0)),
+    ("DIV 8 with a packet of 3 cycles", receive_only(div_sel=2, packet_m1=2), (0, 0)),
+    ("in part ending on the last bit of 3 cycles", receive_only(div_sel=1, packet_m1=2, offset=7),
+     (0, 0)),
+    ("in part one bit past 3 cycles", receive_only(div_sel=1, packet_m1=2, offset=8), (21, 0)),
+    ("DIV 4, 4 cycles, pattern period just long enough",
+     receive_only(div_sel=1, packet_m1=3, se_pre=10, se_post=10), (0, 0)),
+    ("DIV 4, 4 cycles, pattern period one cycle short",
+     receive_only(div_sel=1, packet_m1=3, se_pre=10, se_post=9), (24, 0)),
+    ("DIV 4, 5 cycles", receive_only(div_sel=1, packet_m1=4), (24, 0)),
+    ("DIV 8, 8 cycles, pattern period just long enough",
+     with_session(receive_only(div_sel=2, packet_m1=7, se_pre=10, se_post=10), 0, init=1),
+     (0, 0)),
+    ("DIV 8, 8 cycles, pattern period one cycle short",
+     with_session(receive_only(div_sel=2, packet_m1=7, se_pre=10, se_post=9), 0, init=1),
+     (24, 0)),
+    ("DIV 8, INIT of 16", with_session(receive_only(div_sel=2, packet_m1=2), 0, init=16), (0, 0)),
+    ("DIV 8, INIT of 17", with_session(receive_only(div_sel=2, packet_m1=2), 0, init=17),
+     (24, 0)),
+    ("slow re-run alone", StreamConfig(sessions=[Session(mode=2, diag_session=1),
+                                                 Session(mode=0, patterns=1)],
+                                       div_sel=1, packet_m1=4), (0, 0)),
+    ("top-up after a slow re-run",
+     StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=1),
+                            Session(mode=1, patterns=1, init=4)], div_sel=1, packet_m1=4),
+     (24, 2)),
+]
+
+# Directed cases of each build, keyed by NUM_CHANNELS and SSN_WIDTH
+DIRECTED_CASES = {(2, 8): CHECK_CASES, (16, 8): LARGE_CHECK_CASES}
+
+
 def random_check_config(rng, params):
     sessions = []
     for _ in range(rng.randint(1, params.num_sessions)):
@@ -404,7 +453,7 @@ async def check_code_of(dut, cfg):
 async def stream_config_check(dut):
     """Codes 19 to 24 in their order among the other codes."""
     params = StreamBench(dut, StreamConfig()).params
-    for name, cfg, (code, session) in CHECK_CASES:
+    for name, cfg, (code, session) in DIRECTED_CASES[(params.num_channels, params.ssn_width)]:
         assert expected_check(cfg, params) == (code, session), f"case '{name}' builds another code"
         _, got = await check_code_of(dut, cfg)
         progress(f"{name}: code {got[0]} session {got[1]}")
@@ -418,6 +467,66 @@ async def stream_config_check(dut):
         assert got == expected, f"random run {number} {cfg}: code {got}, expected {expected}"
         seen.add(got[0])
     progress(f"random runs gave codes {sorted(seen)}")
+
+
+def window_fields(target, half):
+    """SE_PRE, SE_POST and first slot of domain 0 that give a capture window of target."""
+    for se_pre in range(1, 16):
+        for se_post in range(1, 16):
+            for start in range(13):
+                if se_pre + start + 1 + max(se_post, half) == target:
+                    return se_pre, se_post, start
+    return None
+
+
+def boundary_configs(params):
+    """Top-up runs at every DIV and PACKET_CYCLES whose in part fits, with the pattern-period
+    rule met exactly and missed by one cycle where the fields can reach it, and INIT at 16 and
+    17."""
+    smallest = ceil_div(params.num_channels + 1, params.ssn_width)
+    configs = []
+    for div_sel, div in ((0, 2), (1, 4), (2, 8)):
+        for packet in range(smallest, div + 2):
+            for init in (1, 4, 16, 17):
+                base = StreamConfig(sessions=[Session(mode=1, patterns=1, init=init, domains=1,
+                                                      pulse_count=0, pulse_start=0)],
+                                    div_sel=div_sel, packet_m1=packet - 1, tx_en=0)
+                configs.append(base)
+                for slack in (0, -1):
+                    # Find the window that leaves this slack
+                    probe = replace(base)
+                    window = slack - bandwidth_slack(probe, probe.session(0), params) + \
+                        probe.window(probe.session(0), params)
+                    fields = window_fields(window, div // 2) if window >= init else None
+                    if fields is None:
+                        continue
+                    se_pre, se_post, start = fields
+                    cfg = replace(base, se_pre=se_pre, se_post=se_post,
+                                  sessions=[replace(base.sessions[0], pulse_start=start)])
+                    if bandwidth_slack(cfg, cfg.session(0), params) == slack:
+                        configs.append(cfg)
+    return configs
+
+
+@cocotb.test()
+async def stream_bandwidth_rule(dut):
+    """Code 24 against the rule at its edges for every DIV and packet length of the build."""
+    params = StreamBench(dut, StreamConfig()).params
+    configs = boundary_configs(params)
+    counts = {}
+    edges = 0
+    for cfg in configs:
+        expected = expected_check(cfg, params)
+        _, got = await check_code_of(dut, cfg)
+        sess = cfg.session(0)
+        slack = bandwidth_slack(cfg, sess, params)
+        edges += slack in (0, -1)
+        assert got == expected, (f"DIV {cfg.div}, PACKET_CYCLES {cfg.packet_cycles}, INIT "
+                                 f"{sess.init}, window {cfg.window(sess, params)}, slack {slack}: "
+                                 f"code {got}, expected {expected}")
+        counts[got[0]] = counts.get(got[0], 0) + 1
+    assert edges, "no configuration reached the pattern-period limit"
+    progress(f"{len(configs)} runs, {edges} at the pattern-period limit, codes {counts}")
 
 
 SOURCES = [
@@ -437,17 +546,26 @@ SOURCES = [
     REPO_ROOT / "dv" / "units" / "seq" / "bdf_tb_seq_stream.sv",
 ]
 
+# The large build has the large die's chain length and stream fields, and runs only the
+# configuration check, because its sessions would be long
+LARGE = {"MAX_CHAIN_LEN": 1024, "NUM_CHAINS": 512, "NUM_CHANNELS": 16, "NUM_DOMAINS": 8,
+         "PRPG_WIDTH": 64, "NUM_SESSIONS": 8, "NUM_SEEDS": 32, "GOLDEN_DEPTH": 256,
+         "NUM_MEMS": 16, "SSN_WIDTH": 8}
+
 BUILDS = {
-    "small": {"MAX_CHAIN_LEN": 8, "NUM_CHAINS": 4},
+    "small": ({"MAX_CHAIN_LEN": 8, "NUM_CHAINS": 4}, None),
+    "large": (LARGE, ["stream_config_check", "stream_bandwidth_rule"]),
 }
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_seq_stream(build):
+    parameters, testcase = BUILDS[build]
     run_cocotb(
         "bdf_tb_seq_stream",
         SOURCES,
         __name__,
         includes=[REPO_ROOT / "rtl" / "include"],
-        parameters=BUILDS[build],
+        parameters=parameters,
+        testcase=testcase,
     )
