@@ -112,7 +112,8 @@ that cycle:
 The gap counter never waits in a window. Scan enable, the capture slots, ``W0`` and the
 INIT due edges are decoded from it, so they keep their pin-mode edges whatever the
 stream does. In stream mode it stops at its top value, which lies past every decoded gap
-value, and the lag stops with it.
+value. The lag then stops counting waits and counts down by one in each cycle that does
+not wait, so the INIT steps and slice 0 still move on after a wait of any length.
 
 The lead-in of a streamed top-up session starts with ``seq_lead_extra`` cycles (32
 packets) in which the gap counter stays at zero, so the lead-in and all later edges of the
