@@ -191,7 +191,8 @@ feeds chain ``c`` from the sample register of chain ``c + NUM_CHANNELS``, or fro
 channel register when no such chain exists, and ``bdf_scan_in`` loads that value at each
 raw slice edge, zero at the first. The channel register takes ``chan_in`` one cycle after
 each raw slice edge, where ``chan_strobe`` is high. ``chan_out[g]`` is a register loaded
-from ``cut_so[g]`` at each raw slice edge and cleared by ``shift_raw_end``, and channels at
+from ``cut_so[g]`` at each raw slice edge and cleared by ``shift_raw_end`` or
+``shift_done``, the latter for a raw unload that an abort ends in a wait, and channels at
 or above ``NUM_CHAINS`` are tied low. The compactor does not pass a re-run's slices to
 the MISR, and ``bdf_diag`` makes no golden fetch in a re-run.
 

@@ -11,6 +11,7 @@ module bdf_bypass #(
     input  wire [  NUM_CHAINS-1:0] cmp_so_sample,
     input  wire                    shift_raw_slice,
     input  wire                    shift_raw_end,
+    input  wire                    shift_done,
     output wire [  NUM_CHAINS-1:0] bypass_si,
     output wire [NUM_CHANNELS-1:0] chan_out
 );
@@ -36,12 +37,14 @@ module bdf_bypass #(
   end
 
   // Drive the head chain of each group to its channel for one shift period
+  // A stream abort can end a raw unload in a wait, with no end edge, so the end of the
+  // session clears the channels too.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       byp_out_q <= {USED_CHANNELS{1'b0}};
     end else if (shift_raw_slice) begin
       byp_out_q <= cut_so[USED_CHANNELS-1:0];
-    end else if (shift_raw_end) begin
+    end else if (shift_raw_end || shift_done) begin
       byp_out_q <= {USED_CHANNELS{1'b0}};
     end
   end

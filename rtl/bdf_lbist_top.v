@@ -906,6 +906,7 @@ module bdf_lbist_top #(
       .cmp_so_sample(cmp_so_sample),
       .shift_raw_slice(shift_raw_slice),
       .shift_raw_end(shift_raw_end),
+      .shift_done(shift_done),
       .bypass_si(bypass_si),
       .chan_out(bypass_chan_out)
   );

@@ -15,6 +15,9 @@ module bdf_bypass_checker #(
     input wire                    shift_raw_slice,
     input wire                    shift_raw_first,
     input wire                    shift_raw_end,
+    input wire                    shift_done,
+    input wire                    ssn_stream,
+    input wire                    shift_raw_wait,
     input wire                    chan_strobe,
     input wire [NUM_CHANNELS-1:0] chan_out,
     input wire [  PRPG_WIDTH-1:0] prpg_ring,
@@ -39,20 +42,23 @@ module bdf_bypass_checker #(
     endcase
   end
 
-  // Track the raw unload from its first slice edge to its end edge
+  // Track the raw unload from its first slice edge to its end edge, or to the end of the
+  // session when a stream abort cuts it in a wait
   logic raw_active_q;
   logic [31:0] raw_count_q;
-  logic [7:0] raw_gap_q;
+  logic [31:0] raw_gap_q;
+  logic [31:0] raw_waits_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       raw_active_q <= 1'b0;
       raw_count_q <= 32'd0;
-      raw_gap_q <= 8'd0;
+      raw_gap_q <= 32'd0;
+      raw_waits_q <= 32'd0;
     end else begin
       if (shift_raw_slice) begin
         raw_active_q <= 1'b1;
-      end else if (shift_raw_end) begin
+      end else if (shift_raw_end || shift_done) begin
         raw_active_q <= 1'b0;
       end
 
@@ -62,7 +68,14 @@ module bdf_bypass_checker #(
         raw_count_q <= raw_count_q + 32'd1;
       end
 
-      raw_gap_q <= shift_raw_slice ? 8'd1 : raw_gap_q + 8'd1;
+      raw_gap_q <= shift_raw_slice ? 32'd1 : raw_gap_q + 32'd1;
+
+      // Count the cycles that a streamed raw unload waits for a free transmit entry
+      if (shift_raw_slice) begin
+        raw_waits_q <= 32'd0;
+      end else if (ssn_stream && shift_raw_wait) begin
+        raw_waits_q <= raw_waits_q + 32'd1;
+      end
     end
   end
 
@@ -84,13 +97,18 @@ module bdf_bypass_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_raw_slice && !raw_active_q |-> shift_raw_first);
 
+  // In stream mode a period stretches by the cycles that its raw unload waits
   raw_slice_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_raw_slice && !shift_raw_first |-> raw_gap_q == 8'(div));
+      shift_raw_slice && !shift_raw_first |-> raw_gap_q == 32'(div) + raw_waits_q);
+
+  raw_wait_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_raw_wait |-> ssn_stream);
 
   raw_end_after_last_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_raw_end |-> raw_active_q && raw_count_q == 32'(RAW_PERIODS) && raw_gap_q == 8'(div));
+      shift_raw_end |-> raw_active_q && raw_count_q == 32'(RAW_PERIODS) &&
+      raw_gap_q == 32'(div) && raw_waits_q == 32'd0);
 
   raw_not_past_end :
   assert property (@(posedge clk) disable iff (!rst_n)
