@@ -100,8 +100,7 @@ module bdf_top_checker #(
   // The node fields hold while the node is enabled, because they cross to ssn_clk without
   // a synchronizer
   a_node_fields_hold_while_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      rf_ssn_node_en && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) rf_ssn_node_en && $past(
       rf_ssn_node_en
   ) |-> $stable(
       {rf_ssn_rx_en, rf_ssn_tx_en, rf_ssn_packet_m1, rf_ssn_offset}
