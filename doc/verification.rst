@@ -220,7 +220,7 @@ tester captures die 1's output. Each die has its own ``clk``, APB port, ``rst_n`
 ``rst_ack`` responder and JTAG pins. ``dv/top/stream_env.py`` drives ``ssn_clk`` and the
 two ``clk`` inputs at 15.625 ns, each ``clk`` with a phase of its own (3.9 ns and 11.3 ns
 after ``ssn_clk``) and a jitter of up to 250 ps on every edge that does not accumulate.
-``chan_in`` carries random noise throughout, which a block in stream mode must ignore.
+``chan_in`` carries random noise throughout a stream run, which the block must ignore.
 
 The tester works at the falling edge of ``ssn_clk``. It reads ``ssn_data_out`` there,
 which is what a next node would sample at the rising edge before, and sets
@@ -252,7 +252,10 @@ word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode 
 timeline (so the pattern period and every capture edge equal those of pin mode),
 the first shift pulse and the exit request at the edges of the stream run timing (where
 no raw unload waits), ``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``,
-every raw word, and ``chan_out`` and ``chan_strobe`` low.
+every raw word, and ``chan_out`` and ``chan_strobe`` low. ``StreamTopUpTest`` then runs
+the same sessions again in pin mode, with each die's words presented on ``chan_in`` in
+the cycles in which ``chan_strobe`` is high, and requires the same record words and the
+same pulses, counted from the first, as in the stream run.
 
 .. list-table::
    :header-rows: 1
@@ -261,12 +264,13 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
      - Builds
      - Checks
    * - ``StreamTopUpTest``
-     - ``stream_small``, ``stream_wide``
+     - ``stream_small``
      - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
-       accepts, one of 240 patterns, and short sessions of at most 24 words on the wide
-       build
+       accepts for their shared packet, 240 patterns at ``DIV`` 2 and 32 at ``DIV`` 4 and
+       8, no overrun and no wait, each run again in pin mode with equal records and
+       pulses
    * - ``StreamRerunTest``
-     - ``stream_small``, ``stream_wide``
+     - ``stream_small``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
        the same packet, every raw word
    * - ``StreamInitAbortTest``
@@ -276,8 +280,9 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
    * - ``StreamStaleWordsTest``
      - ``stream_small``
      - a retry after a run aborted in an INIT wait, with eight stale words in the receive
-       FIFO at START, and code 20 after words sent in pin mode overran the FIFO
-       (``STICKY`` bit 7 alone), with the flag cleared by the node enable
+       FIFO and more in every packet on the bus until START is accepted, and code 20
+       after words sent in pin mode overran the FIFO (``STICKY`` bit 7 alone), with the
+       flag cleared by the node enable
    * - ``StreamWaitAbortTest``
      - ``stream_small``
      - ABORT and timeout in a load wait, a tester that stops sending ended by the
@@ -302,48 +307,59 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
    * - ``StreamRawResetTest``
      - ``stream_small``
      - ``rst_n`` of each die during the other's raw unload, with an access after it, and a
-       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload
+       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload,
+       with an access in the first cycle after ``trst_n`` rises and the stream registers
+       and status unchanged
    * - ``StreamFieldTest``
-     - ``stream_wide``, ``stream_narrow``
-     - top-up in parts that span two bus cycles or end at the packet's last bit, at 32
-       lanes, and on one lane in a 3-cycle packet
+     - ``stream_small``, ``stream_narrow``
+     - 16-pattern top-up through in parts that span two bus cycles or end at the packet's
+       last bit: at 32 lanes die 0 at bit 31 and die 1 at the last three bits of a
+       2-cycle packet, and on one lane die 1 alone in a 3-cycle packet
    * - ``StreamLongPacketTest``
      - ``stream_narrow``
      - a raw unload from a field at the last three bits of a 256-cycle packet on one
        lane, with die 0's node off
 
-A failed bound assertion stops the whole simulation, so the tests that meet a known
-checker failure run in groups of their own, as strict expected failures in
-``dv/top/test_stream.py``:
+The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
+and its bus at 32 lanes, and ``stream_narrow`` has 4 chains of 4 cells on 2 channels and
+one lane, so the two ends of the ``SSN_WIDTH`` range are simulated. Each has one memory
+per die. The 8 lanes of the small and large builds and the large build itself are not
+simulated here, and with 32 lanes two in parts of the small build always share one bus
+cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run at ``PACKET_CYCLES`` 1.
+``dv/units/ssn_node`` covers the node at every width.
+
+Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
+past a failed bound assertion, so every test still gives the verdict of its own checks.
+``test_stream_assertions`` then requires that no bound assertion failed in the group. The
+assertions that fail on the present design are strict expected failures there, listed by
+name, and any other assertion failing in the same group fails the test:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Test
+   * - Group
      - Failure
-   * - ``StreamWaitAbortTest``, ``StreamLongPacketTest``
-     - ``bdf_occ_checker`` reports ``shift_pulse_present`` as soon as a load waits for a
-       word or a raw unload waits for a free transmit entry. The checker expects every
-       shift period to last ``DIV`` cycles, and the specification lets a streamed load or
-       raw unload stretch it.
-   * - ``StreamStaleWordsTest``
-     - ``bdf_async_fifo_checker`` reports ``fifo_head_pointer`` on the receive FIFO of die
-       0 about two cycles after a START that empties it while it holds words.
+   * - ``stream_small_wait``, ``stream_narrow_raw``
+     - ``bdf_occ_checker`` reports ``shift_pulse_present``, ``shift_pulse_single`` and
+       ``no_stray_pulse``, and ``bdf_bypass_checker`` reports ``raw_slice_spacing``, as
+       soon as a load waits for a word or a raw unload waits for a free transmit entry.
+       The checkers expect every shift period to last ``DIV`` cycles, and the
+       specification lets a streamed load or raw unload stretch it.
+   * - ``stream_small_wait``
+     - ``bdf_bypass_checker`` reports ``ring_holds_in_raw_unload`` once, in the re-run
+       that the timeout ends in a raw-unload wait, after a re-run that ABORT ended in one.
+       Everything at the ports matches the model there, so whether the checker or the
+       design is wrong is open.
 
-Without the bound checkers (the same sources less ``rtl/sva``), every check of these
-three tests passes, the retry's signature and the code 20 refusal included.
-
-The builds keep the chains short: ``stream_small`` is the small build with 16-cell
-chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and
-``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane. Each has one memory
-per die. The large build is not simulated here. ``dv/top/test_stream_model.py`` checks the
-model alone: the field layout at 1, 8 and 32 lanes, packets through the builder and the
-monitor, codes 19 to 24 alone and in order, the bandwidth statements of the
-specification for a large and a small die on 8 lanes (``DIV`` 2 refused with 3 bus
-cycles), the stream run edges of top-up, BIST and re-run sessions against the pattern
-timeline, the schedule margins over two top-up sessions with a BIST session between them
-at every ``DIV``, and the outcome of a stream error.
+``dv/top/test_stream_model.py`` checks the model alone: the field layout at 1, 8 and 32
+lanes, packets through the builder and the monitor, codes 19 to 24 alone and in order,
+the bandwidth statements of the specification for a large and a small die on 8 lanes
+(``DIV`` 2 on the large die refused with 3 bus cycles by code 24, and with 2 by code 21
+because its in part does not fit), hand-worked cases at the edge of the bandwidth rule,
+the stream run edges of top-up, BIST and re-run sessions against the pattern timeline,
+the schedule margins over two top-up sessions with a BIST session between them at every
+``DIV``, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------

@@ -263,17 +263,16 @@ BUILDS = {
 }
 
 
-# Two-die streaming scan builds, with short chains and one memory per die
+# Two-die streaming scan builds, with short chains and one memory per die. The small build
+# runs its bus at 32 lanes and the narrow build at one, the two ends of the SSN_WIDTH range.
 STREAM_TOPLEVEL = "bdf_tb_stream"
 STREAM_SOURCES = [REPO_ROOT / "dv" / "top" / "bdf_tb_stream.v"]
 
 STREAM_BUILDS = {
     build.name: build
     for build in [
-        Build("stream_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16, SSN_WIDTH=8),
+        Build("stream_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16, SSN_WIDTH=32),
               memories=ONE_MEMORY),
-        Build("stream_wide", "rtl/bdf_lbist.f",
-              dict(REFERENCE_OVERRIDES, MAX_CHAIN_LEN=8, SSN_WIDTH=32), memories=ONE_MEMORY),
         Build("stream_narrow", "rtl/bdf_lbist.f",
               dict(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_CHANNELS=2, NUM_DOMAINS=2, PRPG_WIDTH=16,
                    MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=2, GOLDEN_DEPTH=16, NUM_TP_CTRL=0,

@@ -277,6 +277,10 @@ class Die(uvm_component):
         self.requests = []
         self.rng = random.Random(0xD1E0 + self.index)
         self.noise = True
+        self.feeding = False
+        self.words = []
+        self.taken = []
+        self.extra = 0
 
     def signal(self, name):
         return getattr(self.dut, self.prefix + name)
@@ -310,14 +314,41 @@ class Die(uvm_component):
             self.signal("rst_ack").value = 0
             self.signal("func_rst_n").value = 1
 
+    def feed(self, words):
+        """Present words on chan_in in pin mode, one in each cycle in which chan_strobe is
+        high, and noise at every other time."""
+        self.words = list(words)
+        self.taken = []
+        self.extra = 0
+        self.feeding = True
+
+    def stop_feed(self):
+        self.feeding = False
+
     async def channel_noise(self):
-        """chan_in carries noise, which a block in stream mode must ignore."""
+        """chan_in carries noise, which a block in stream mode must ignore, or the words of a
+        pin-mode run."""
         width = len(self.signal("chan_in"))
         clk = self.signal("clk")
+        count = 0
         while True:
-            for _ in range(7):
-                await FallingEdge(clk)
-            self.signal("chan_in").value = self.rng.getrandbits(width) if self.noise else 0
+            await FallingEdge(clk)
+
+            # Present the word for the edge that ends a strobe cycle
+            if self.feeding and value_of(self.signal("chan_strobe")):
+                if len(self.taken) < len(self.words):
+                    word = self.words[len(self.taken)]
+                    self.taken.append(self.clock.edge + 1)
+                else:
+                    self.extra += 1
+                    word = self.rng.getrandbits(width)
+                self.signal("chan_in").value = word
+                continue
+
+            # Change the noise every seventh cycle
+            count += 1
+            if count % 7 == 0:
+                self.signal("chan_in").value = self.rng.getrandbits(width) if self.noise else 0
 
     def edge_time(self, edge):
         return self.clock.edge_time(edge)

@@ -21,7 +21,7 @@ SIM_TIMEOUT_MS = 40
 POLL_CYCLES = 64
 ENABLE_LIMIT = 64
 TX_DRAIN_PACKETS = 16
-SHORT_INIT = 4
+FIELD_INIT = 4
 
 # Pulse program of four capture slots: domain 0 in slots 0 and 1, domain 1 in 2 and 3
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
@@ -292,14 +292,17 @@ class StreamTest(uvm_test):
         error_info = await apb.read(regs.ERROR_INFO)
         self.expect(error_info == result.error_info, f"{label}: ERROR_INFO {error_info:#x}, "
                     f"expected {result.error_info:#x}")
+        records = []
         for session in range(self.params["NUM_SESSIONS"]):
             expected = result.records[session].words()
             for word in range(8):
                 value = await apb.read(regs.result_address(session, 4 * word))
+                records.append(value)
                 self.expect(value == expected[word], f"{label}: session {session} record word "
                             f"{word} is {value:#x}, expected {expected[word]:#x}")
         await apb.write(regs.STICKY, regs.STICKY_MASK)
         self.last_results[plan.die] = result
+        return records
 
     async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
         apb = self.die(plan.die).apb
@@ -442,61 +445,36 @@ class StreamTest(uvm_test):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamTopUpTest(StreamTest):
-    """Top-up sessions on both dies at once, at every DIV that the bandwidth rule accepts,
-    signed against the model with pin-mode pulses and no overrun or stall."""
+    """Long top-up sessions on both dies at once, at every DIV that the bandwidth rule
+    accepts, signed against the model with no overrun or stall, and run again in pin mode
+    with the same signatures and pulses."""
 
     LONG_PATTERNS = 240
+    PATTERNS = 32
 
     async def scenario(self):
-        # Short sessions whose words all fit the margin, scheduled without T_k
-        await self.short_sessions()
-
-        # Long sessions on the full schedule
-        divs = self.accepted_divs(0)
+        divs = self.accepted_divs()
         self.progress(f"DIV {[regs.DIV_VALUES[d] for d in divs]} accepted at the default INIT")
+        if not self.expect(divs, "the bandwidth rule accepts no DIV for two dies on this build"):
+            return
+
+        # The long session at the fastest DIV, where the bus has the least to spare
         for div_sel in divs:
-            patterns = self.LONG_PATTERNS if div_sel == divs[0] else 24
+            patterns = self.LONG_PATTERNS if div_sel == divs[0] else self.PATTERNS
             await self.both_dies(div_sel, patterns)
 
-    def accepted_divs(self, init):
+    def accepted_divs(self):
         """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
         configs, packet_cycles = topup_layout(self.channels, self.width)
-        config = configs[1]
         accepted = []
         for div_sel in (0, 1, 2):
             run = Globals(sessions=1, div_sel=div_sel, timeout=1)
             session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                              init=init, **FOUR_SLOTS)
-            if config_check.bandwidth_ok(run, session, config, self.params) \
-                    and config_check.field_fits(config, self.params):
+                              **FOUR_SLOTS)
+            if all(config_check.bandwidth_ok(run, session, config, self.params)
+                   and config_check.field_fits(config, self.params) for config in configs):
                 accepted.append(div_sel)
         return accepted
-
-    def short_patterns(self, run, init):
-        """Most patterns of a session whose words all fit the first 24 of the schedule."""
-        per_load = self.model.init_eff(run, Session(mode=regs.MODE_TOPUP, init=init)) \
-            + self.params["MAX_CHAIN_LEN"]
-        return stream.AHEAD_WORDS // per_load - 1
-
-    async def short_sessions(self):
-        init = SHORT_INIT
-        for div_sel in self.accepted_divs(SHORT_INIT):
-            run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=64)
-            patterns = self.short_patterns(run, init)
-            if patterns < 1:
-                self.progress(f"DIV {run.div}: a short session does not fit 24 words")
-                continue
-            label = f"short top-up at DIV {run.div}"
-            configs, packet_cycles = topup_layout(self.channels, self.width)
-            plans = []
-            for die in range(2):
-                die_run = replace(run)
-                sessions = [self.topup(die_run, patterns, init=init, checkpoint=1)]
-                self.with_goldens(die_run, sessions)
-                plans.append(self.plan(die, die_run, sessions, configs[die]))
-            await self.enable_stream(configs, packet_cycles)
-            await self.run_plans(plans, label, early=True)
-            await self.check_topup(plans, label)
 
     async def both_dies(self, div_sel, patterns):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
@@ -511,19 +489,68 @@ class StreamTopUpTest(StreamTest):
         edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
         await self.run_plans(plans, label, take_edges=edges)
-        await self.check_topup(plans, label)
+        streamed = await self.check_topup(plans, label)
+        await self.pin_mode(plans, label, streamed)
 
     async def check_topup(self, plans, label):
+        """Model checks of every die's stream run. Returns each die's record words and pulses."""
+        observed = {}
         for plan in plans:
             die_label = f"{label}, die {plan.die}"
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
                         f"with code {plan.result.error_code}")
+            pulses = self.relative_pulses(plan)
             self.check_pulses(plan, die_label)
             self.check_run_edges(plan, die_label)
             self.check_quiet_channels(plan, die_label)
-            await self.check_results(plan, die_label)
+            records = await self.check_results(plan, die_label)
             await self.check_stream_status(plan, die_label, rx=len(plan.words), tx=0)
+            observed[plan.die] = (records, pulses)
         self.progress(f"{label}: signatures, pulses, run edges and word counts checked")
+        return observed
+
+    def relative_pulses(self, plan):
+        """cut_clk pulses of every domain in test mode, counted from the first."""
+        die = self.die(plan.die)
+        pulses = [self.test_pulses(die, domain, plan.start_edge)
+                  for domain in range(self.params["NUM_DOMAINS"])]
+        origin = min((edges[0] for edges in pulses if edges), default=0)
+        return [[edge - origin for edge in edges] for edges in pulses]
+
+    async def pin_mode(self, plans, label, streamed):
+        """The same sessions on both dies in pin mode, with the words on chan_in."""
+        label = f"{label} in pin mode"
+        await self.disable_nodes()
+        pin_plans = []
+        for plan in plans:
+            config = StreamConfig(source=0)
+            await self.die(plan.die).apb.write_all(regs.stream_writes(config))
+            pin_plans.append(self.plan(plan.die, plan.run, plan.sessions, config))
+
+        async def one(plan):
+            die = self.die(plan.die)
+            await self.program(plan.die, plan.run, plan.sessions)
+            die.feed(stream.topup_words(self.model, plan.run, plan.sessions))
+            await self.start(plan)
+            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config))
+            die.stop_feed()
+
+        await Combine(*[cocotb.start_soon(one(plan)) for plan in pin_plans])
+        for plan in pin_plans:
+            die, die_label = self.die(plan.die), f"{label}, die {plan.die}"
+            self.expect(len(die.taken) == len(die.words) and not die.extra,
+                        f"{die_label}: {len(die.taken)} of {len(die.words)} words taken, "
+                        f"{die.extra} strobes past the last")
+            pulses = self.relative_pulses(plan)
+            self.check_pulses(plan, die_label)
+            records = await self.check_results(plan, die_label)
+            stream_records, stream_pulses = streamed[plan.die]
+            self.expect(records == stream_records, f"{die_label}: result records differ from "
+                        f"the stream run's")
+            same = [domain for domain, (a, b) in enumerate(zip(pulses, stream_pulses)) if a == b]
+            self.expect(len(same) == self.params["NUM_DOMAINS"], f"{die_label}: only domains "
+                        f"{same} pulse at the stream run's edges")
+        self.progress(f"{label}: records and pulses equal to the stream run's")
 
 
 # Diagnostic re-run
@@ -578,6 +605,7 @@ class AbortScenarios(StreamTest):
     """Runs that wait for a withheld word or a free transmit entry, and aborts in them."""
 
     WITHHELD_SLICE = 5
+    STALE_HELD = 8
 
     def init_split(self, run, session):
         """Words up to an INIT word of window 0 whose edge falls on a capture slot."""
@@ -722,21 +750,41 @@ class AbortScenarios(StreamTest):
         await self.check_results(plan, label)
 
     async def retry(self):
-        """A run aborted in an INIT wait, stale words in the receive FIFO, and the run again."""
+        """A run aborted in an INIT wait, and the run again with stale words of the aborted
+        run in the receive FIFO and on the bus at START."""
         label = "retry after an abort"
         plan, sent = await self.init_wait("key", f"{label}, aborted run")
         run, sessions = plan.run, plan.sessions
         words = stream.topup_words(self.model, run, sessions)
-
-        # Stale words of the aborted run reach the receive FIFO before START
-        stale = words[sent:sent + 8]
         field = stream.Field.of(plan.config, self.channels)
-        first = self.env.next_packet()
-        self.env.bus.builder.put_schedule(field, range(first, first + len(stale)), stale)
-        await Timer((len(stale) + 16) * PERIOD_PS, unit="ps")
+        builder = self.env.bus.builder
         retry = self.plan(0, run, sessions, plan.config)
-        edges = {0: self.take_edges(retry)}
-        await self.run_plans([retry], label, take_edges=edges)
+        await self.program(0, run, sessions)
+
+        # Put stale words into the receive FIFO
+        stale = words[sent:sent + self.STALE_HELD]
+        first = self.env.next_packet()
+        builder.put_schedule(field, range(first, first + len(stale)), stale)
+        await Timer((len(stale) + 16) * PERIOD_PS, unit="ps")
+
+        # Keep stale words on the bus in every packet until START is accepted
+        started = cocotb.start_soon(self.start(retry))
+        in_flight = 0
+        while not started.done():
+            packet = self.env.next_packet(lead_cycles=1)
+            if packet not in builder.packets:
+                builder.put(packet, field, words[(sent + in_flight) % len(words)])
+                in_flight += 1
+            await Timer(PERIOD_PS, unit="ps")
+        await started
+        last_sent = max(builder.packets)
+        self.progress(f"{label}: {len(stale)} stale words held and {in_flight} on the bus up to "
+                      f"packet {last_sent}, START at edge {retry.start_edge}")
+
+        self.schedule(retry, words, self.take_edges(retry))
+        self.expect(retry.packets[0] > last_sent, f"{label}: the first word of the run shares "
+                    f"packet {retry.packets[0]} with a stale one")
+        await self.wait_idle(0, self.run_cycles(run, sessions, plan.config))
         self.check_pulses(retry, label)
         self.check_run_edges(retry, label)
         await self.check_results(retry, label)
@@ -1022,18 +1070,36 @@ class ResetScenarios(StreamTest):
                                   run_die, lambda: self.pulse_reset(1 - run_die))
 
     async def tap_reset_during_raw_unload(self):
+        label = "TAP reset of die 0 during its raw unload"
+
         async def tap_reset():
             die = self.die(0)
+            ctrl = await die.apb.read(regs.STREAM_CTRL)
+            node = await die.apb.read(regs.STREAM_NODE)
             die.signal("trst_n").value = 0
             await Timer(4 * PERIOD_PS, unit="ps")
             die.signal("trst_n").value = 1
+
+            # Read the stream registers in the first cycle after trst_n rises
+            transfer = await die.apb.access(False, regs.STREAM_CTRL)
+            self.expect(not transfer.pslverr and transfer.prdata == ctrl,
+                        f"{label}: first access after trst_n gave STREAM_CTRL "
+                        f"{transfer.prdata:#x} with PSLVERR {transfer.pslverr}, was {ctrl:#x}")
+
+            # Hold TMS high for five TCK cycles and more
             die.signal("tms").value = 1
             for _ in range(6):
                 die.signal("tck").value = 1
                 await Timer(2 * PERIOD_PS, unit="ps")
                 die.signal("tck").value = 0
                 await Timer(2 * PERIOD_PS, unit="ps")
-        await self.raw_unload_run("TAP reset of die 0 during its raw unload", 0, tap_reset)
+            after = await die.apb.read(regs.STREAM_NODE)
+            status = await die.apb.read(regs.STREAM_STATUS)
+            self.expect(after == node, f"{label}: STREAM_NODE {after:#x} after the TAP reset, "
+                        f"was {node:#x}")
+            self.expect(status == regs.STREAM_IN_STEP | regs.STREAM_NODE_ON,
+                        f"{label}: STREAM_STATUS {status:#x} after the TAP reset")
+        await self.raw_unload_run(label, 0, tap_reset)
 
     async def overrun(self):
         """Words sent far ahead of the schedule overrun the receive FIFO in the lead-in."""
@@ -1110,6 +1176,8 @@ class StreamRawResetTest(ResetScenarios):
 class FieldScenarios(StreamTest):
     """Fields that span bus cycles and end at the last bit of the packet."""
 
+    FIELD_PATTERNS = 16
+
     async def longest_packet(self):
         """Raw unload from a field that ends at the last bit of a 256-cycle packet, with die 0
         passing the bus through with its node off."""
@@ -1140,29 +1208,30 @@ class FieldScenarios(StreamTest):
 
     async def spanning_topup(self):
         configs, packet_cycles = self.spanning_layout()
-        per_load = SHORT_INIT + self.params["MAX_CHAIN_LEN"]
-        patterns = stream.AHEAD_WORDS // per_load - 1
         probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                        init=SHORT_INIT, **FOUR_SLOTS)
-        config = configs[1]
-        divs = [div_sel for div_sel in (0, 1, 2) if config_check.bandwidth_ok(
-            Globals(div_sel=div_sel, timeout=1), probe, config, self.params)]
-        if not self.expect(patterns >= 1 and divs, f"no short top-up session fits this build "
-                           f"({patterns} patterns, DIV selects {divs})"):
+                        init=FIELD_INIT, **FOUR_SLOTS)
+        used = [config for config in configs if config is not None]
+        divs = [div_sel for div_sel in (0, 1, 2) if all(
+            config_check.bandwidth_ok(Globals(div_sel=div_sel, timeout=1), probe, config,
+                                      self.params)
+            and config_check.field_fits(config, self.params) for config in used)]
+        if not self.expect(divs, f"no DIV passes the bandwidth rule for {packet_cycles}-cycle "
+                           "packets on this build"):
             return
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=divs[0], timeout=0xFFFF)
-        offsets = [config.offset for config in configs if config is not None]
+        offsets = [config.offset for config in used]
         label = f"top-up with in parts at bits {offsets} of {packet_cycles} cycles, DIV {run.div}"
         plans = []
         for die, die_config in enumerate(configs):
             if die_config is None:
                 continue
             die_run = replace(run)
-            sessions = [self.topup(die_run, patterns, init=SHORT_INIT, checkpoint=1)]
+            sessions = [self.topup(die_run, self.FIELD_PATTERNS, init=FIELD_INIT, checkpoint=4)]
             self.with_goldens(die_run, sessions)
             plans.append(self.plan(die, die_run, sessions, die_config))
+        edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
-        await self.run_plans(plans, label, early=True)
+        await self.run_plans(plans, label, take_edges=edges)
         for plan in plans:
             die_label = f"{label}, die {plan.die}"
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "

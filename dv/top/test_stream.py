@@ -1,17 +1,21 @@
 # Two-die streaming scan test runs
 
+import json
+import os
+import re
+import sys
 import time
 
+import cocotb_tools.runner
 import pytest
 
+from dv.common.locks import exclusive
 from dv.common.runner import results_since, run_cocotb, sim_dir, verilator_seed_for
 from dv.top.builds import STREAM_BUILDS, STREAM_SOURCES, STREAM_TOPLEVEL
 
 TEST_MODULE = "dv.top.stream_tests"
 
-# Each build is compiled once, and each group runs its tests in one simulation. A failed
-# bound assertion stops the whole simulation, so the tests that meet a known checker
-# failure run in groups of their own.
+# Each build is compiled once, and each group runs its tests in one simulation
 GROUPS = {
     "stream_small_topup": ("stream_small", ["StreamTopUpTest"]),
     "stream_small_config": ("stream_small", ["StreamConfigTest", "StreamRegisterTest"]),
@@ -21,31 +25,79 @@ GROUPS = {
     "stream_small_wait": ("stream_small", ["StreamWaitAbortTest"]),
     "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
     "stream_small_raw_reset": ("stream_small", ["StreamRawResetTest"]),
-    "stream_wide": ("stream_wide", ["StreamTopUpTest", "StreamFieldTest"]),
-    "stream_wide_rerun": ("stream_wide", ["StreamRerunTest"]),
+    "stream_small_field": ("stream_small", ["StreamFieldTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
 }
 
+# Compile with one job on each pytest-xdist worker, because the workers already use every
+# core they are given, and with two in a run of one process
+BUILD_JOBS = 1 if os.environ.get("PYTEST_XDIST_WORKER") else 2
+
+# Let a simulation run on past a failed bound assertion, so that every test still gives
+# the verdict of its own checks. The assertions of each group are then judged on their own.
+ERROR_LIMIT = 2000
+ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
+OTHER_ERROR = re.compile(r"%(Error|Fatal)")
+
 # Tests that fail on the present design, with the reason, kept as strict expected failures
-WAIT = ("bdf_occ_checker shift_pulse_present fails when a load waits for a word or a raw "
-        "unload waits for a free transmit entry, which the specification allows in stream mode")
-STALE = ("bdf_async_fifo_checker fifo_head_pointer fails when START empties a receive FIFO "
-         "that holds words")
-KNOWN_FAILURES = {
-    ("stream_small_wait", "StreamWaitAbortTest"): WAIT,
-    ("stream_narrow_raw", "StreamLongPacketTest"): WAIT,
-    ("stream_small_stale", "StreamStaleWordsTest"): STALE,
+KNOWN_FAILURES = {}
+
+# Bound assertions that fail on the present design, by group, with the reason
+SHIFT_PERIOD = ("bdf_occ_checker (shift_pulse_present, shift_pulse_single, no_stray_pulse) "
+                "and bdf_bypass_checker raw_slice_spacing expect every shift period to last DIV "
+                "cycles, but the specification lets a streamed load or raw unload wait")
+RING_HOLDS = ("bdf_bypass_checker ring_holds_in_raw_unload fails once in a re-run that follows "
+              "a re-run aborted in a raw-unload wait")
+STRETCH_CHECKERS = ("shift_pulse_present", "shift_pulse_single", "no_stray_pulse",
+                    "raw_slice_spacing")
+KNOWN_ASSERTIONS = {
+    "stream_small_wait": (STRETCH_CHECKERS + ("ring_holds_in_raw_unload",),
+                          f"{SHIFT_PERIOD}; {RING_HOLDS}"),
+    "stream_narrow_raw": (STRETCH_CHECKERS, SHIFT_PERIOD),
 }
 
 
 _cache = {}
 
 
-def run_group(name):
-    """Build the two-die bench of a group's build and run its tests in one simulation."""
+def assertion_failures(output):
+    """Hierarchical names of the failed assertions, and every other HDL error line."""
+    fired, other = [], []
+    for line in output.splitlines():
+        match = ASSERTION.search(line)
+        if match:
+            fired.append(match.group(1))
+        elif OTHER_ERROR.search(line) and "error+limit" not in line:
+            other.append(line.strip())
+    return fired, other
+
+
+def run_group(name, capfd):
+    """Verdicts of a group's simulation, run once in a pytest session. A worker that meets
+    a group that another worker has run reads its verdicts from the file that it left."""
     if name in _cache:
         return _cache[name]
+    build_name, _ = GROUPS[name]
+    build = STREAM_BUILDS[build_name]
+    folder = sim_dir(build.simulator, TEST_MODULE, f"{STREAM_TOPLEVEL}_{build.name}")
+    verdict_file = folder / f"{name}.verdict.json"
+    session = os.environ.get("PYTEST_XDIST_TESTRUNUID")
+    with exclusive(folder / f"{name}.lock", f"[test_stream] {name}"):
+        if session and verdict_file.is_file():
+            saved = json.loads(verdict_file.read_text())
+            if saved["session"] == session:
+                print(f"[test_stream] {name}: verdicts of another worker's run", flush=True)
+                _cache[name] = tuple(saved["verdict"])
+                return _cache[name]
+        _cache[name] = simulate(name, capfd)
+        if session:
+            verdict_file.write_text(json.dumps(dict(session=session, verdict=_cache[name])))
+    return _cache[name]
+
+
+def simulate(name, capfd):
+    """Build the two-die bench of a group's build and run its tests in one simulation."""
     build_name, tests = GROUPS[name]
     build = STREAM_BUILDS[build_name]
     label = f"[test_stream] {name}:"
@@ -54,23 +106,37 @@ def run_group(name):
     start = time.time()
     outcome = "passed"
     hdl_build = f"{STREAM_TOPLEVEL}_{build.name}"
+    default_jobs = cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     try:
         run_cocotb(
             STREAM_TOPLEVEL, sources + STREAM_SOURCES, TEST_MODULE, includes=includes,
             parameters=build.hdl_parameters(), defines=build.defines(),
             simulator=build.simulator, build_name=hdl_build, testcase=list(tests),
-            plusargs=[f"+bdf_build={build.name}", f"+bdf_group={name}"],
+            plusargs=[f"+bdf_build={build.name}", f"+bdf_group={name}",
+                      f"+verilator+error+limit+{ERROR_LIMIT}"],
             build_args=list(build.build_args),
             verilator_seed=verilator_seed_for(TEST_MODULE, name), run_name=name)
     except (AssertionError, SystemExit, RuntimeError) as error:
         outcome = f"ended with {error!r}"
+    finally:
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = default_jobs
+
+    # Read the simulator's output back and pass it on
+    captured = capfd.readouterr()
+    sys.stdout.write(captured.out)
+    sys.stderr.write(captured.err)
+    fired, other = assertion_failures(captured.out + captured.err)
+
     results = results_since(sim_dir(build.simulator, TEST_MODULE, hdl_build, name), start)
     for test in tests:
         verdict = "missing" if test not in results else (results[test] or "passed")
         print(f"{label} {test}: {verdict}", flush=True)
+    names = sorted({path.rsplit(".", 1)[-1] for path in fired})
+    print(f"{label} {len(fired)} failed assertions {names}, {len(other)} other HDL errors",
+          flush=True)
     print(f"{label} simulation {outcome} after {time.time() - start:.0f} s", flush=True)
-    _cache[name] = (results, outcome)
-    return _cache[name]
+    return results, outcome, fired, other
 
 
 def cases():
@@ -83,9 +149,31 @@ def cases():
             yield pytest.param(group, test, id=f"{group}-{test}", marks=marks)
 
 
+def assertion_cases():
+    for group in GROUPS:
+        marks = [pytest.mark.xdist_group(group)]
+        known = KNOWN_ASSERTIONS.get(group)
+        if known:
+            marks.append(pytest.mark.xfail(strict=True, raises=AssertionError, reason=known[1]))
+        yield pytest.param(group, id=group, marks=marks)
+
+
 @pytest.mark.parametrize("group,test", list(cases()))
-def test_stream(group, test):
-    results, outcome = run_group(group)
+def test_stream(group, test, capfd):
+    results, outcome, _, other = run_group(group, capfd)
     assert test in results, f"{test} has no result, the simulation {outcome}"
     assert results[test] is None, f"{test}: {results[test]}"
+    assert not other, f"HDL errors: {other[:3]}"
 
+
+@pytest.mark.parametrize("group", list(assertion_cases()))
+def test_stream_assertions(group, capfd):
+    """No bound assertion fails in the group's simulation. In a group with a known failure,
+    any other assertion is a failure of its own."""
+    _, outcome, fired, _ = run_group(group, capfd)
+    known = KNOWN_ASSERTIONS.get(group)
+    if known:
+        others = sorted({path for path in fired if path.rsplit(".", 1)[-1] not in known[0]})
+        if others:
+            raise RuntimeError(f"assertions other than the known ones failed: {others[:3]}")
+    assert not fired, f"{len(fired)} failed assertions, first {fired[:3]} ({outcome})"

@@ -11,7 +11,8 @@ from dv.model.lbist_model import LbistModel
 from dv.model.regs import Globals, Session, StreamConfig
 from dv.top.builds import BUILDS, STREAM_BUILDS
 
-SMALL = dict(STREAM_BUILDS["stream_small"].params())
+# The stream bench runs the small build at 32 lanes, and these cases use its own 8
+SMALL = dict(STREAM_BUILDS["stream_small"].params(), SSN_WIDTH=8)
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
 
 
@@ -167,6 +168,27 @@ def test_bandwidth_rule():
     large9 = dict(large, SSN_WIDTH=9)
     assert config_check.field_fits(receive(packet_cycles=2), large9)
     progress("8 lanes at 3 cycles: large and small dies at DIV 4 and 8, not DIV 2")
+
+
+def test_bandwidth_boundary():
+    """Hand-worked edge of the pattern-period clause: at DIV 4 with 3-cycle packets, L 16 and
+    a window of max(7, INIT) cycles, 3 * (18 + INIT) <= 64 + WN holds up to INIT 5."""
+    run = Globals(sessions=1, div_sel=1, timeout=1)
+    config = receive(packet_cycles=3)
+    assert SMALL["MAX_CHAIN_LEN"] == 16
+    assert config_check.check(run, [topup(init=5)], SMALL, stream=config) == (0, 0)
+    assert config_check.check(run, [topup(init=6)], SMALL, stream=config) == (24, 0)
+
+    # Packets longer than DIV are refused even with a period to spare: at DIV 2 a window of
+    # 15 + 16 + 15 cycles gives 78 cycles for 3 * 19
+    long_window = Globals(sessions=1, div_sel=0, se_pre=15, se_post=15, timeout=1)
+    session = Session(mode=regs.MODE_TOPUP, domains=0b11, patterns=2, init=1,
+                      pulse_count=[16] * 8, pulse_start=[0] * 8)
+    assert config_check.check(long_window, [session], SMALL,
+                              stream=receive(packet_cycles=3)) == (24, 0)
+    assert config_check.check(long_window, [session], SMALL,
+                              stream=receive(packet_cycles=2)) == (0, 0)
+    progress("bandwidth rule at its boundary, INIT 5 accepted and 6 refused")
 
 
 def test_stream_run_timing():
