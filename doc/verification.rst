@@ -275,8 +275,11 @@ same pulses, counted from the first, as in the stream run.
        the same packet, every raw word
    * - ``StreamInitAbortTest``
      - ``stream_small``
-     - ABORT and timeout in an INIT wait on a capture slot (every domain's pulses of the
-       window, the exit request after ``SE_POST`` and the abort)
+     - ABORT and timeout in an INIT wait on a capture slot, each pending inside the window
+       (ABORT completing at ``W0`` of window 0, and the timeout at ``S`` + 1024 in a later
+       window, whose position the test sets by its choice of ``INIT``): ``W0`` at its
+       stream run edge, every domain's pulses up to the end of the window, and the exit
+       request after ``SE_POST``
    * - ``StreamStaleWordsTest``
      - ``stream_small``
      - a retry after a run aborted in an INIT wait, with eight stale words in the receive

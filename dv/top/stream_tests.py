@@ -607,60 +607,93 @@ class AbortScenarios(StreamTest):
     WITHHELD_SLICE = 5
     STALE_HELD = 8
 
-    def init_split(self, run, session):
-        """Words up to an INIT word of window 0 whose edge falls on a capture slot."""
+    def init_split(self, run, session, load=0):
+        """Words up to an INIT word of the window after a load whose edge falls on a capture
+        slot."""
         load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
         slots = [load_timeline.capture_slot(k) for k in range(load_timeline.nslot)]
         init_edges = load_timeline.topup_init_edges()
         inside = [i for i, edge in enumerate(init_edges) if slots[0] <= edge < slots[-1]]
         if not inside:
-            raise AssertionError(f"no INIT step of window 0 falls on a capture slot: INIT at "
+            raise AssertionError(f"no INIT step of a window falls on a capture slot: INIT at "
                                  f"{init_edges}, slots at {slots}")
         per_load = len(load_timeline.channel_edges())
-        return per_load + inside[0], load_timeline
+        return per_load * (load + 1) + inside[0], load_timeline
+
+    def window_edges(self, run, session, load):
+        """(W0, Q) of the window after a load of session 0, counted from S, with Q the edge at
+        which its SE_POST cycles end."""
+        load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+        first = stream.StreamRunTimeline(run, [session], self.params,
+                                         receive_only()).first_pulses()[0]
+        w0 = first + load * load_timeline.period + load_timeline.w0
+        return w0, w0 + load_timeline.se_pre + load_timeline.nslot + load_timeline.se_post
+
+    def timeout_window(self, run):
+        """(INIT, load) of a top-up session whose timeout at S + 1024 falls in a window
+        after W0 and before its edge Q - 1, so that the abort waits for the window's end."""
+        expiry = 1024 * run.timeout
+        for init in range(3, config_check.STREAM_MAX_INIT + 1):
+            probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
+                            init=init, **FOUR_SLOTS)
+            for load in range(expiry):
+                w0, q = self.window_edges(run, probe, load)
+                if w0 > expiry:
+                    break
+                if w0 <= expiry <= q - 1:
+                    return init, load
+        raise AssertionError(f"no INIT puts a window over edge S + {expiry}")
 
     async def init_wait(self, source, label=None):
         label = label or f"{source} in an INIT wait"
         timeout = 1 if source == "timeout" else 0xFFFF
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
-        sessions = [self.topup(run, 3, checkpoint=1)]
+        init, load = self.timeout_window(run) if source == "timeout" else (0, 0)
+        sessions = [self.topup(run, load + 2, init=init, checkpoint=1)]
         self.with_goldens(run, sessions)
-        sent, load_timeline = self.init_split(run, sessions[0])
-        plan = self.plan(0, run, sessions, receive_only(), abort=(0, 0, source))
+        sent, load_timeline = self.init_split(run, sessions[0], load)
+        w0, q = self.window_edges(run, sessions[0], load)
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, load, source))
         await self.enable_stream([plan.config, None], 1)
         await self.program(0, run, sessions)
         await self.start(plan)
-        words = stream.topup_words(self.model, run, sessions)[:sent]
-        self.schedule(plan, words)
+        words = stream.topup_words(self.model, run, sessions)
+        self.schedule(plan, words[:sent], self.take_edges(plan)[:sent])
+        w0 += plan.start_edge
+        q += plan.start_edge
 
-        # ABORT once window 0 has begun, while the INIT word after the last one sent waits
+        # Complete ABORT in the window's first cycle, after its decision point, while the
+        # INIT word after the last one sent waits
         die = self.die(0)
         transfer = None
         if source == "key":
-            w0 = await self.wait_change(die, "cut_se", plan.start_edge, rising=False)
+            while die.clock.edge < w0 - 2:
+                await Timer(PERIOD_PS, unit="ps")
             transfer = await die.apb.write(regs.CTRL, regs.ABORT_KEY)
             self.progress(f"{label}: ABORT accepted at edge {transfer.complete_edge}, W0 at {w0}")
-        await self.wait_idle(0, 4096)
-        self.check_pulses(plan, label, last_load=0, last_window=True)
-        self.check_exit(plan, label, self.pending_edges(plan, source, transfer), load_timeline)
+        await self.wait_idle(0, self.run_cycles(run, sessions, plan.config))
+
+        # The abort becomes pending inside the window after load `load`
+        pending = self.pending_edges(plan, source, transfer)
+        self.expect(w0 - 1 <= pending[0] and pending[1] <= q - 1, f"{label}: the abort is "
+                    f"pending from {pending[0]} to {pending[1]}, not inside the window from "
+                    f"{w0} to {q - 1}")
+        se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
+                    if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
+        self.expect(se_falls[load:load + 1] == [w0], f"{label}: window {load} begins at "
+                    f"{se_falls[load:load + 1]}, the stream run timing gives {w0}")
+        self.check_pulses(plan, label, last_load=load, last_window=True)
+        self.check_exit(plan, label, pending, q)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent)
         return plan, sent
 
-    def check_exit(self, plan, label, pending, load_timeline=None):
+    def check_exit(self, plan, label, pending, window_done=None):
         """rst_req at the edge after the stop that the specification gives for an abort
         pending from edge A in pending[0] to pending[1]: A + 3 in a load, raw-unload or late
         INIT wait, and Q + 2 in an INIT wait of a window whose SE_POST ends at Q."""
         die = self.die(plan.die)
         requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
-        window_done = None
-        if load_timeline is not None:
-            se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
-                        if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
-            if not self.expect(se_falls, f"{label}: no capture window"):
-                return
-            window_done = se_falls[0] + load_timeline.se_pre + load_timeline.nslot \
-                + load_timeline.se_post
         expected = set()
         for pending_edge in range(pending[0], pending[1] + 1):
             if window_done is not None and pending_edge <= window_done - 1:
