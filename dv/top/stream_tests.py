@@ -868,8 +868,14 @@ class AbortScenarios(StreamTest):
                                      overrun=1)
         await self.program(0, run, sessions)
         plan = self.plan(0, run, sessions, stream_config)
+        self.expect(plan.result.error_code == config_check.STREAM_OVERRUN, f"{label}: the model "
+                    f"gives code {plan.result.error_code}")
         await self.start(plan)
         await self.wait_idle(0, 1024)
+        die = self.die(0)
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        entered = die.logs["cut_test_mode"].high_since(die.clock.edge_time(plan.start_edge))
+        self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
         await self.check_results(plan, label)
 
         # Clearing the node enable clears the flag
