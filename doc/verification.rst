@@ -290,7 +290,12 @@ same pulses, counted from the first, as in the stream run.
      - ``stream_small``
      - ABORT and timeout in a load wait, a tester that stops sending ended by the
        timeout, and ABORT and timeout in a raw-unload wait (``PACKET_CYCLES`` 16 at
-       ``DIV`` 2), with every raw word on the bus the next one of the re-run
+       ``DIV`` 2), with every raw word on the bus the next one of the re-run, then a whole
+       top-up run after the aborted re-runs
+   * - ``StreamPinsAfterAbortTest``
+     - ``stream_small``
+     - three re-runs ended by ABORT or the timeout in a raw-unload wait, each followed by
+       ``STREAM_CTRL`` cleared, with ``chan_out`` and ``chan_strobe`` low in mission mode
    * - ``StreamConfigTest``
      - ``stream_small``
      - codes 19 and 21 to 24: timeout off, field past the end, node or part off for
@@ -334,26 +339,34 @@ cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run at ``PACKET_CYCLES`` 1
 Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
 past a failed bound assertion, so every test still gives the verdict of its own checks.
 ``test_stream_assertions`` then requires that no bound assertion failed in the group. The
-assertions that fail on the present design are strict expected failures there, listed by
-name, and any other assertion failing in the same group fails the test:
+failures of the present design are strict expected failures, a test in
+``KNOWN_FAILURES`` and the assertions of a group by name in ``KNOWN_ASSERTIONS``. Any other
+assertion failing in such a group fails the test:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Group
+   * - Test or group
      - Failure
-   * - ``stream_small_wait``, ``stream_narrow_raw``
+   * - ``StreamPinsAfterAbortTest``
+     - After a re-run that ABORT or the timeout ended in a raw-unload wait, ``chan_out``
+       carries the last raw word put into the transmit FIFO from the edge at which
+       ``STREAM_CTRL`` returns the channel source to the pins, and keeps it while the block
+       is idle. ``bdf_top_checker`` reports ``a_channels_quiet_in_mission`` for it. A run
+       whose last raw word is zero shows nothing.
+   * - ``stream_small_wait``, ``stream_small_pins``, ``stream_narrow_raw``
      - ``bdf_occ_checker`` reports ``shift_pulse_present``, ``shift_pulse_single`` and
        ``no_stray_pulse``, and ``bdf_bypass_checker`` reports ``raw_slice_spacing``, as
        soon as a load waits for a word or a raw unload waits for a free transmit entry.
        The checkers expect every shift period to last ``DIV`` cycles, and the
        specification lets a streamed load or raw unload stretch it.
-   * - ``stream_small_wait``
-     - ``bdf_bypass_checker`` reports ``ring_holds_in_raw_unload`` once, in the re-run
-       that the timeout ends in a raw-unload wait, after a re-run that ABORT ended in one.
-       Everything at the ports matches the model there, so whether the checker or the
-       design is wrong is open.
+   * - ``stream_small_wait``, ``stream_small_pins``
+     - ``bdf_bypass_checker`` reports ``ring_holds_in_raw_unload`` in the run after a
+       re-run that an abort ended in a raw-unload wait: once in a following re-run, and at
+       every INIT step of a following top-up run. The signatures of those runs match the
+       model, so the ring steps correctly, and the checker's view of the raw unload
+       outlives the abort.
 
 ``dv/top/test_stream_model.py`` checks the model alone: the field layout at 1, 8 and 32
 lanes, packets through the builder and the monitor, codes 19 to 24 alone and in order,

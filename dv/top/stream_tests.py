@@ -316,13 +316,14 @@ class StreamTest(uvm_test):
             count = await apb.read(regs.STREAM_TX_COUNT)
             self.expect(count == tx, f"{label}: STREAM_TX_COUNT {count}, expected {tx}")
 
-    def check_quiet_channels(self, plan, label):
-        """chan_out and chan_strobe stay low in stream mode."""
+    def check_quiet_channels(self, plan, label, since=None):
+        """chan_out and chan_strobe stay low in stream mode, and in mission mode from since."""
         die = self.die(plan.die)
-        since = die.clock.edge_time(plan.start_edge)
+        if since is None:
+            since = die.clock.edge_time(plan.start_edge)
         for name in ("chan_out", "chan_strobe"):
             high = die.logs[name].high_since(since)
-            self.expect(not high, f"{label}: {name} went high at {high[:3]} ps in stream mode")
+            self.expect(not high, f"{label}: {name} went high at {high[:3]} ps")
 
     def test_pulses(self, die, domain, after_edge):
         """cut_clk pulses of one domain while cut_test_mode is high, because the gates are open
@@ -768,7 +769,7 @@ class AbortScenarios(StreamTest):
 
         # Every word on the bus is the next raw word of the whole re-run
         pushed = await die.apb.read(regs.STREAM_TX_COUNT)
-        self.check_raw(plan, monitors[0], label, complete=False)
+        expected = self.check_raw(plan, monitors[0], label, complete=False)
         self.expect(len(monitors[0].words) == pushed, f"{label}: {len(monitors[0].words)} raw "
                     f"words on the bus, {pushed} put into the transmit FIFO")
         if seen is not None:
@@ -781,6 +782,7 @@ class AbortScenarios(StreamTest):
         plan.result = stream.stream_run(self.model, run, sessions, self.cut_model, config,
                                         abort=(0, pushed // unload - 1, source))
         await self.check_results(plan, label)
+        return plan, expected[pushed - 1] if 0 < pushed <= len(expected) else None
 
     async def retry(self):
         """A run aborted in an INIT wait, and the run again with stale words of the aborted
@@ -907,8 +909,8 @@ class StreamStaleWordsTest(AbortScenarios):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamWaitAbortTest(AbortScenarios):
-    """ABORT and timeout in a load wait and in a raw-unload wait, and a tester that stops
-    sending."""
+    """ABORT and timeout in a load wait and in a raw-unload wait, a tester that stops
+    sending, and a top-up run after the aborted raw unloads."""
 
     async def scenario(self):
         for source in ("key", "timeout"):
@@ -916,6 +918,49 @@ class StreamWaitAbortTest(AbortScenarios):
         await self.silent_tester()
         for source in ("key", "timeout"):
             await self.raw_wait(source)
+        await self.topup_after_abort()
+
+    async def topup_after_abort(self):
+        """A whole top-up run after a re-run that an abort ended in a raw-unload wait."""
+        label = "top-up after an aborted raw unload"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 4, checkpoint=2)]
+        self.with_goldens(run, sessions)
+        plan = self.plan(0, run, sessions, receive_only())
+        edges = {0: self.take_edges(plan)}
+        await self.enable_stream([plan.config, None], 1)
+        await self.run_plans([plan], label, take_edges=edges)
+        self.check_quiet_channels(plan, label)
+        self.check_pulses(plan, label)
+        self.check_run_edges(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(plan.words))
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamPinsAfterAbortTest(AbortScenarios):
+    """chan_out and chan_strobe stay low when the channel source returns to the pins after a
+    re-run that an abort ended in a raw-unload wait."""
+
+    async def scenario(self):
+        for source in ("key", "timeout", "key"):
+            plan, last_word = await self.raw_wait(source)
+            label = f"pins after {source} in a raw-unload wait"
+            self.progress(f"{label}: the last raw word put was {last_word:#x}"
+                          if last_word is not None else f"{label}: no raw word was put")
+            await self.pins_quiet(plan, label)
+
+    async def pins_quiet(self, plan, label):
+        die = self.die(plan.die)
+        since = now()
+        transfer = await die.apb.write(regs.STREAM_CTRL, 0)
+        await Timer(64 * PERIOD_PS, unit="ps")
+        for name in ("chan_out", "chan_strobe"):
+            changes = [(die.clock.cycle_at(t), value) for t, value in die.logs[name].changes
+                       if t >= since]
+            self.expect(not any(value for _, value in changes), f"{label}: {name} changed to "
+                        f"{changes[:3]} (edge, value) in mission mode, STREAM_CTRL cleared at "
+                        f"edge {transfer.complete_edge}")
 
 
 # Configuration and registers

@@ -23,6 +23,7 @@ GROUPS = {
     "stream_small_stale": ("stream_small", ["StreamStaleWordsTest"]),
     "stream_small_reset": ("stream_small", ["StreamResetTest"]),
     "stream_small_wait": ("stream_small", ["StreamWaitAbortTest"]),
+    "stream_small_pins": ("stream_small", ["StreamPinsAfterAbortTest"]),
     "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
     "stream_small_raw_reset": ("stream_small", ["StreamRawResetTest"]),
     "stream_small_field": ("stream_small", ["StreamFieldTest"]),
@@ -41,7 +42,11 @@ ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
 OTHER_ERROR = re.compile(r"%(Error|Fatal)")
 
 # Tests that fail on the present design, with the reason, kept as strict expected failures
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    ("stream_small_pins", "StreamPinsAfterAbortTest"): (
+        "chan_out shows the last raw bit in mission mode once STREAM_CTRL returns the channel "
+        "source to the pins after a re-run that an abort ended in a raw-unload wait"),
+}
 
 # Bound assertions that fail on the present design, by group, with the reason
 SHIFT_PERIOD = ("bdf_occ_checker (shift_pulse_present, shift_pulse_single, no_stray_pulse) "
@@ -51,9 +56,12 @@ RING_HOLDS = ("bdf_bypass_checker ring_holds_in_raw_unload fails once in a re-ru
               "a re-run aborted in a raw-unload wait")
 STRETCH_CHECKERS = ("shift_pulse_present", "shift_pulse_single", "no_stray_pulse",
                     "raw_slice_spacing")
+QUIET = ("bdf_top_checker a_channels_quiet_in_mission fails for the stale chan_out after a "
+         "re-run aborted in a raw-unload wait")
+ABORTED_RAW_UNLOAD = STRETCH_CHECKERS + ("ring_holds_in_raw_unload", "a_channels_quiet_in_mission")
 KNOWN_ASSERTIONS = {
-    "stream_small_wait": (STRETCH_CHECKERS + ("ring_holds_in_raw_unload",),
-                          f"{SHIFT_PERIOD}; {RING_HOLDS}"),
+    "stream_small_wait": (ABORTED_RAW_UNLOAD, f"{SHIFT_PERIOD}; {RING_HOLDS}; {QUIET}"),
+    "stream_small_pins": (ABORTED_RAW_UNLOAD, f"{SHIFT_PERIOD}; {RING_HOLDS}; {QUIET}"),
     "stream_narrow_raw": (STRETCH_CHECKERS, SHIFT_PERIOD),
 }
 
