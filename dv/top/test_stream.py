@@ -37,14 +37,14 @@ BUILD_JOBS = 1 if os.environ.get("PYTEST_XDIST_WORKER") else 2
 
 # Let a simulation run on past a failed bound assertion, so that every test still gives
 # the verdict of its own checks. The assertions of each group are then judged on their own.
-ERROR_LIMIT = 2000
+ERROR_LIMIT = 20000
 ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
 OTHER_ERROR = re.compile(r"%(Error|Fatal)")
 
 # Tests that fail on the present design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {
     ("stream_small_pins", "StreamPinsAfterAbortTest"): (
-        "chan_out shows the last raw bit in mission mode once STREAM_CTRL returns the channel "
+        "chan_out shows the last raw word in mission mode once STREAM_CTRL returns the channel "
         "source to the pins after a re-run that an abort ended in a raw-unload wait"),
 }
 
@@ -52,8 +52,8 @@ KNOWN_FAILURES = {
 SHIFT_PERIOD = ("bdf_occ_checker (shift_pulse_present, shift_pulse_single, no_stray_pulse) "
                 "and bdf_bypass_checker raw_slice_spacing expect every shift period to last DIV "
                 "cycles, but the specification lets a streamed load or raw unload wait")
-RING_HOLDS = ("bdf_bypass_checker ring_holds_in_raw_unload fails once in a re-run that follows "
-              "a re-run aborted in a raw-unload wait")
+RING_HOLDS = ("bdf_bypass_checker ring_holds_in_raw_unload fails in the run after a re-run "
+              "aborted in a raw-unload wait")
 STRETCH_CHECKERS = ("shift_pulse_present", "shift_pulse_single", "no_stray_pulse",
                     "raw_slice_spacing")
 QUIET = ("bdf_top_checker a_channels_quiet_in_mission fails for the stale chan_out after a "
