@@ -318,6 +318,13 @@ same pulses, counted from the first, as in the stream run.
        TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload,
        with an access in the first cycle after ``trst_n`` rises and the stream registers
        and status unchanged
+   * - ``StreamFirstUseTest``
+     - ``stream_small``
+     - the first runs after power-on and after ``rst_n`` of both dies: a top-up run on die 0
+       whose tester sends INIT word 0 of the lead-in (then slice 0 of load 0) 32 cycles
+       after its take edge, so the run moves later by that wait and keeps its pin-mode
+       pulses and signature, beside a re-run on die 1 whose out parts carry nothing before
+       its first raw word
    * - ``StreamFieldTest``
      - ``stream_small``, ``stream_narrow``
      - 16-pattern top-up through in parts that span two bus cycles or end at the packet's

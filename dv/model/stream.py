@@ -317,13 +317,17 @@ class StreamRunTimeline:
 # Tester schedule
 
 
-def tester_schedule(take_edges, write_edge: Callable[[int], int], first_packet=0, count=None):
+def tester_schedule(take_edges, write_edge: Callable[[int], int], first_packet=0, count=None,
+                    held=None):
     """Packet of every word: the first packet after the previous word's whose write edge
-    w (clk cycles from S) has w >= 32 and w >= T_(k-24) + 8."""
+    w (clk cycles from S) has w >= 32 and w >= T_(k-24) + 8. held maps a word to the first
+    packet that may carry it, for a tester that makes the block wait."""
     count = len(take_edges) if count is None else count
+    held = held or {}
     packets = []
     packet = first_packet
     for k in range(count):
+        packet = max(packet, held.get(k, packet))
         while True:
             written = write_edge(packet)
             ahead_ok = k < AHEAD_WORDS or written >= take_edges[k - AHEAD_WORDS] + MARGIN_CYCLES

@@ -1254,6 +1254,89 @@ class StreamRawResetTest(ResetScenarios):
         await self.tap_reset_during_raw_unload()
 
 
+# First use of the FIFOs
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamFirstUseTest(ResetScenarios):
+    """The first words of both FIFOs after rst_n: a top-up run on die 0 whose tester sends a
+    word late, beside a re-run on die 1 whose raw words are the first that its transmit FIFO
+    holds."""
+
+    LATE_CYCLES = 32
+
+    async def scenario(self):
+        # Wait for INIT word 0 of the lead-in in the first runs after power-on
+        await self.first_use("INIT word 0", lambda init: 0)
+
+        # Wait for slice 0 of load 0 after rst_n of both dies
+        for die in (0, 1):
+            await self.pulse_reset(die)
+        await self.first_use("slice 0", lambda init: init)
+
+    async def first_use(self, name, late_word):
+        label = f"first use after rst_n, {name} late"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = [self.topup(run, 8, checkpoint=4)]
+        self.with_goldens(run, sessions)
+        rerun_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        rerun_sessions = self.rerun_sessions()
+        part = self.channels + 1
+        packet_cycles = shared_packet(self.channels, self.width)
+        configs = [receive_only(0, packet_cycles), transmit_only(part, packet_cycles)]
+        topup = self.plan(0, run, sessions, configs[0])
+        rerun = self.plan(1, rerun_run, rerun_sessions, configs[1])
+        monitors = await self.enable_stream(configs, packet_cycles)
+        await self.program(0, run, sessions)
+        await self.program(1, rerun_run, rerun_sessions)
+        await Combine(cocotb.start_soon(self.start(topup)), cocotb.start_soon(self.start(rerun)))
+
+        # Send the words before the late one on the schedule and the rest after a wait, with
+        # their take edges moved by about the wait
+        words = stream.topup_words(self.model, run, sessions)
+        late = late_word(self.model.init_eff(run, sessions[0]))
+        take = self.take_edges(topup)
+        field = stream.Field.of(topup.config, self.channels)
+        write_edge = self.env.write_edge(0, field, self.env.bus.format, topup.start_edge)
+        first = self.env.next_packet()
+        late_packet = next(packet for packet in range(first, first + 4096)
+                           if write_edge(packet) >= take[late] + self.LATE_CYCLES)
+        moved = take[:late] + [edge + self.LATE_CYCLES + 4 for edge in take[late:]]
+        packets = stream.tester_schedule(moved, write_edge, first, len(words),
+                                         held={late: late_packet})
+        self.env.bus.builder.put_schedule(field, packets, words)
+        topup.words, topup.packets = words, packets
+        written = write_edge(packets[late])
+        self.progress(f"{label}: word {late} written at S + {written}, taken at S + "
+                      f"{take[late]} on time")
+
+        await Combine(*[cocotb.start_soon(self.wait_idle(plan.die, self.run_cycles(
+            plan.run, plan.sessions, plan.config))) for plan in (topup, rerun)])
+        await Timer(64 * PERIOD_PS, unit="ps")
+
+        # The top-up run waits for the late word and then keeps its pin-mode pulses
+        die_label = f"{label}, die 0"
+        origin = self.check_pulses(topup, die_label)
+        first_pulse = topup.start_edge + stream.StreamRunTimeline(
+            run, sessions, self.params, topup.config).first_pulses()[0]
+        delay = origin - first_pulse if origin is not None else None
+        bound = written - take[late]
+        self.expect(delay is not None and bound - 1 <= delay <= bound + 5,
+                    f"{die_label}: the run moved {delay} cycles for a word written {bound} "
+                    f"cycles after its take edge")
+        self.progress(f"{die_label}: moved {delay} cycles for a word written {bound} late")
+        self.check_quiet_channels(topup, die_label)
+        await self.check_results(topup, die_label)
+        await self.check_stream_status(topup, die_label, rx=len(words), tx=0)
+
+        # Every out part before the first raw word is empty
+        die_label = f"{label}, die 1"
+        expected = self.check_raw(rerun, monitors[1], die_label)
+        self.check_run_edges(rerun, die_label)
+        await self.check_results(rerun, die_label)
+        await self.check_stream_status(rerun, die_label, rx=0, tx=len(expected))
+
+
 # Field positions
 
 
