@@ -322,9 +322,10 @@ same pulses, counted from the first, as in the stream run.
      - ``stream_small``
      - the first runs after power-on and after ``rst_n`` of both dies: a top-up run on die 0
        whose tester sends INIT word 0 of the lead-in (then slice 0 of load 0) 32 cycles
-       after its take edge, so the run moves later by that wait and keeps its pin-mode
-       pulses and signature, beside a re-run on die 1 whose out parts carry nothing before
-       its first raw word
+       after its take edge, so the run moves later by that lateness (one cycle less to five
+       more, for the 4-cycle crossing and the one-cycle uncertainty of ``w``) and keeps its
+       pin-mode pulses and signature, beside a re-run on die 1 whose out parts carry
+       nothing before its first raw word
    * - ``StreamFieldTest``
      - ``stream_small``, ``stream_narrow``
      - 16-pattern top-up through in parts that span two bus cycles or end at the packet's

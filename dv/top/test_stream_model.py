@@ -257,6 +257,17 @@ def test_schedule_margins(div_sel):
         assert margins.ok, f"DIV {run.div}, phase {phase}: late {margins.late[:4]}, " \
             f"{margins.most_held} held"
     progress(f"DIV {run.div}: {len(take_edges)} words, schedule margins kept")
+
+
+def test_held_word():
+    """A held word goes no earlier than its packet, and the words after it follow it."""
+    take_edges = [100 + 4 * k for k in range(40)]
+    packets = stream.tester_schedule(take_edges, lambda packet: packet, held={5: 300})
+    assert packets[:5] == [32, 33, 34, 35, 36]
+    assert packets[5:8] == [300, 301, 302]
+    assert stream.tester_schedule(take_edges, lambda packet: packet)[5] == 37
+
+
 def test_schedule_margins_catch_a_bad_tester():
     """A tester that ignores the 24-word rule overfills the FIFO, and one that sends each
     word just before its take edge is late."""
