@@ -243,9 +243,9 @@ session before, with a re-run's fast-forward in front), the first shift pulse, t
 top-up lead-in extension of 32 x ``PACKET_CYCLES`` and the end ``DIV`` + 5 edges after
 the last shift pulse. These edges are kept in ``STREAM_RUN_TIMING`` in
 ``dv/model/stream.py`` and nowhere else. A memory session has no end edge in the model,
-so a stream run with one cannot be scheduled. The withheld-word tests send at most 28
-words as early as the schedule allows and then stop, so the block waits at a chosen
-word.
+so a stream run with one cannot be scheduled. A test that makes the block wait at a
+chosen word stops sending before it. The load-wait tests send at most 28 words as early as
+the schedule allows, and the INIT-wait tests send theirs on the schedule.
 
 Each run is checked against the model: ``STICKY``, ``ERROR_INFO`` and every result record
 word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode load
