@@ -310,7 +310,9 @@ same pulses, counted from the first, as in the stream run.
    * - ``StreamResetTest``
      - ``stream_small``
      - ``rst_n`` of each die during the other's top-up, with an access in the first cycle
-       that the reset die accepts after it, and an overrun from words sent too far ahead
+       that the reset die accepts after it, ``rst_n`` of die 0 during its own top-up beside
+       die 1's (test mode left at once, stream registers, ``STICKY`` and records at their
+       reset values, die 1 unaffected), and an overrun from words sent too far ahead
        (abort source 4, ``STICKY`` bits 2 and 7)
    * - ``StreamRawResetTest``
      - ``stream_small``

@@ -13,7 +13,7 @@ from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, RunResult
-from dv.model.regs import Globals, Session, StreamConfig
+from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
@@ -1232,14 +1232,64 @@ class ResetScenarios(StreamTest):
         await self.check_stream_status(plan, label, rx=len(plan.words))
 
 
+    async def reset_during_own_topup(self):
+        """rst_n of die 0 during its own top-up, beside die 1's top-up."""
+        label = "rst_n of die 0 during its own top-up"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        plans = []
+        for die in range(2):
+            die_run = replace(run)
+            sessions = [self.topup(die_run, 24, checkpoint=6)]
+            self.with_goldens(die_run, sessions)
+            plans.append(self.plan(die, die_run, sessions, configs[die]))
+        await self.enable_stream(configs, packet_cycles)
+        for plan in plans:
+            await self.program(plan.die, plan.run, plan.sessions)
+        await Combine(*[cocotb.start_soon(self.start(plan)) for plan in plans])
+        for plan in plans:
+            self.schedule(plan, stream.topup_words(self.model, plan.run, plan.sessions),
+                          self.take_edges(plan))
+
+        # Reset die 0 in its first loads
+        die = self.die(0)
+        await Timer(600 * PERIOD_PS, unit="ps")
+        self.expect(die.logs["cut_test_mode"].value_at(now()), f"{label}: die 0 is not in test "
+                    "mode before the reset")
+        since = now()
+        await self.pulse_reset(0)
+        reset = RunPlan(0, plans[0].run, plans[0].sessions, configs[0], RunResult(
+            records=[ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]))
+        reset.start_edge = plans[0].start_edge
+        self.expect(not die.logs["cut_test_mode"].value_at(now()) and not
+                    die.logs["rst_req"].high_since(since), f"{label}: die 0 still in test mode "
+                    "or requested a reset")
+        for addr in (regs.STREAM_NODE, regs.STREAM_STATUS, regs.STREAM_RX_COUNT):
+            value = await die.apb.read(addr)
+            self.expect(value == regs.STREAM_REGISTERS[addr].reset, f"{label}: "
+                        f"{regs.STREAM_REGISTERS[addr].name} {value:#x} after the reset")
+        await self.check_results(reset, label)
+
+        # Die 1 runs on as if nothing happened
+        plan = plans[1]
+        await self.wait_idle(1, self.run_cycles(plan.run, plan.sessions, plan.config))
+        die_label = f"{label}, die 1"
+        self.check_pulses(plan, die_label)
+        self.check_run_edges(plan, die_label)
+        await self.check_results(plan, die_label)
+        await self.check_stream_status(plan, die_label, rx=len(plan.words))
+
+
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamResetTest(ResetScenarios):
     """rst_n of each die during the other's top-up, with an access in the first cycle after
-    it, and an overrun from a schedule that runs too far ahead."""
+    it, rst_n of die 0 during its own top-up, and an overrun from a schedule that runs too
+    far ahead."""
 
     async def scenario(self):
         for run_die in (1, 0):
             await self.reset_during_topup(run_die)
+        await self.reset_during_own_topup()
         await self.overrun()
 
 
