@@ -112,7 +112,8 @@ that cycle:
 The gap counter never waits in a window. Scan enable, the capture slots, ``W0`` and the
 INIT due edges are decoded from it, so they keep their pin-mode edges whatever the
 stream does. In stream mode it stops at its top value, which lies past every decoded gap
-value, and the lag stops with it.
+value. The lag then stops counting waits and counts down by one in each cycle that does
+not wait, so the INIT steps and slice 0 still move on after a wait of any length.
 
 The lead-in of a streamed top-up session starts with ``seq_lead_extra`` cycles (32
 packets) in which the gap counter stays at zero, so the lead-in and all later edges of the
@@ -190,7 +191,8 @@ feeds chain ``c`` from the sample register of chain ``c + NUM_CHANNELS``, or fro
 channel register when no such chain exists, and ``bdf_scan_in`` loads that value at each
 raw slice edge, zero at the first. The channel register takes ``chan_in`` one cycle after
 each raw slice edge, where ``chan_strobe`` is high. ``chan_out[g]`` is a register loaded
-from ``cut_so[g]`` at each raw slice edge and cleared by ``shift_raw_end``, and channels at
+from ``cut_so[g]`` at each raw slice edge and cleared by ``shift_raw_end`` or
+``shift_done``, the latter for a raw unload that an abort ends in a wait, and channels at
 or above ``NUM_CHAINS`` are tied low. The compactor does not pass a re-run's slices to
 the MISR, and ``bdf_diag`` makes no golden fetch in a re-run.
 
@@ -353,7 +355,8 @@ The control registers describe the bus cycle held in ``node_in_q``:
    * - Register
      - Meaning
    * - ``node_in_step_q``
-     - set in the cycle after the sync cycle, cleared while ``node_on`` is low
+     - set in the cycle after the sync cycle, cleared at the first edge that sees
+       ``node_on`` low
    * - ``node_cycle_q``
      - packet cycle, 0 to ``PACKET_CYCLES`` - 1
    * - ``node_in_rel_q``, ``node_out_rel_q``
@@ -386,7 +389,13 @@ span any number of cycles, and the same logic serves a packet of one cycle, in w
 both bases are reloaded every cycle.
 
 When ``node_on`` falls the node leaves step, clears the overrun flag and pulses
-``node_tx_empty_start``. The overrun flag is set by a word that the receive FIFO drops
+``node_tx_empty_start``. A bus cycle is handled at the edge after the one that samples it,
+and ``node_in_step_q`` alone marks the cycles to handle, so the cycle sampled at the last
+edge with ``node_on`` high is still handled when ``node_on`` is already low. Its out-part
+bits are filled, and a word whose last in-part bit it holds is offered to the receive
+FIFO. A transmit word is taken only at an edge that sees ``node_on`` high. A word taken at
+the last such edge for a part that spans later cycles is sent only in part, and the
+emptying that follows clears the transmit FIFO anyway. The overrun flag is set by a word that the receive FIFO drops
 while full and not emptying.
 
 FIFOs

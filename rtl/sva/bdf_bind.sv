@@ -73,6 +73,10 @@ bind bdf_lbist_top bdf_occ_checker #(
     .shift_load_start(shift_load_start),
     .shift_raw_first(shift_raw_first),
     .shift_window_w0(shift_window_w0),
+    .shift_cut(shift_cut),
+    .ssn_stream(ssn_stream),
+    .shift_load_wait(u_shift_ctrl.shift_load_wait),
+    .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
     .mb_domains_run(mb_domains_run),
     .occ_enable(u_occ.occ_enable_q)
 );
@@ -165,6 +169,9 @@ bind bdf_lbist_top bdf_bypass_checker #(
     .shift_raw_slice(shift_raw_slice),
     .shift_raw_first(shift_raw_first),
     .shift_raw_end(shift_raw_end),
+    .shift_done(shift_done),
+    .ssn_stream(ssn_stream),
+    .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
     .chan_strobe(shift_chan_strobe),
     .chan_out(bypass_chan_out),
     .prpg_ring(prpg_ring),

@@ -7,8 +7,9 @@ import cocotb
 import pytest
 
 from dv.common.runner import REPO_ROOT, run_cocotb
-from stream_bench import (Session, StreamBench, StreamConfig, expected_check,
-                          expected_timeline, measured_timeline, progress, rerun_patterns)
+from stream_bench import (Session, StreamBench, StreamConfig, bandwidth_slack, ceil_div,
+                          expected_check, expected_timeline, measured_timeline, progress,
+                          rerun_patterns)
 
 RANDOM_CHECKS = 150
 
@@ -125,30 +126,39 @@ async def stream_waits(dut):
     """Loads, INIT steps and raw unloads wait for the stream and then go on."""
     rng = random.Random(7)
     kinds = set()
-    for supply_rate, drain_rate in [(0.3, 0.1), (0.6, 0.4), (0.1, 0.05)]:
-        progress(f"waits with a word in {supply_rate:.0%} and a free entry in {drain_rate:.0%} "
-                 f"of the cycles")
-        bench = StreamBench(dut, WAIT_CONFIG, supply=lambda b, c: rng.random() < supply_rate,
+    by_div = {}
+    # The bound clock controller checker follows every stretched shift period at each DIV
+    rates = [(1, 0.3, 0.1), (1, 0.6, 0.4), (1, 0.1, 0.05), (0, 0.3, 0.1), (2, 0.08, 0.05)]
+    for div_sel, supply_rate, drain_rate in rates:
+        # Keep the session timeout well past the slowest run
+        cfg = replace(WAIT_CONFIG, div_sel=div_sel, timeout=1024)
+        progress(f"waits at DIV {cfg.div} with a word in {supply_rate:.0%} and a free entry in "
+                 f"{drain_rate:.0%} of the cycles")
+        bench = StreamBench(dut, cfg, supply=lambda b, c: rng.random() < supply_rate,
                             drain=lambda b, c: rng.random() < drain_rate)
         await bench.reset()
         await bench.run(limit=400000)
         params = bench.params
-        kinds |= {name for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]
-                  if bench.edges(name)}
-        assert bench.edges("res_ran") == list(range(len(WAIT_CONFIG.sessions)))
+        seen = {name for name in ["shift_load_wait", "shift_init_wait", "shift_raw_wait"]
+                if bench.edges(name)}
+        kinds |= seen
+        by_div[cfg.div] = by_div.get(cfg.div, set()) | seen
+        assert bench.edges("res_ran") == list(range(len(cfg.sessions)))
         assert not bench.edges("res_aborted") and not bench.edges("shift_cut")
-        assert len(bench.edges("shift_rx_take")) == words_of_run(WAIT_CONFIG, params), \
+        assert len(bench.edges("shift_rx_take")) == words_of_run(cfg, params), \
             f"{len(bench.edges('shift_rx_take'))} words taken"
-        assert len(bench.edges("shift_tx_push")) == raw_words_of_run(WAIT_CONFIG, params)
+        assert len(bench.edges("shift_tx_push")) == raw_words_of_run(cfg, params)
         # Every window keeps its capture pulses at their edges from W0
         for w0 in bench.edges("shift_window_w0"):
             session = max(i for i, lead in enumerate(bench.edges("sess_start")) if lead < w0)
-            sess = WAIT_CONFIG.applied(session)
-            for domain, pulses in enumerate(capture_pulses(bench, w0, WAIT_CONFIG, sess)):
+            sess = cfg.applied(session)
+            for domain, pulses in enumerate(capture_pulses(bench, w0, cfg, sess)):
                 if (sess.domains >> domain) & 1:
                     assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
                         f"window at {w0}: domain {domain} pulses {pulses}"
     assert len(kinds) == 3, f"only these waits happened: {sorted(kinds)}"
+    for div, seen in by_div.items():
+        assert {"shift_load_wait", "shift_raw_wait"} <= seen, f"DIV {div}: only {sorted(seen)}"
 
 
 def starve_after(words):
@@ -156,6 +166,39 @@ def starve_after(words):
     def supply(bench, cycle):
         return len(bench.edges("shift_rx_take")) + bench.read(bench.dut.tb_rx_count) < words
     return supply
+
+
+def stall_once(words, cycles):
+    """Supply `words` words, then the rest once an INIT step has waited `cycles` cycles."""
+    def supply(bench, cycle):
+        arrived = len(bench.edges("shift_rx_take")) + bench.read(bench.dut.tb_rx_count)
+        return arrived < words or len(bench.edges("shift_init_wait")) >= cycles
+    return supply
+
+
+@cocotb.test()
+async def stream_long_init_wait(dut):
+    """INIT waits longer than the gap counter's range, in the lead-in and in a window."""
+    params = StreamBench(dut, StreamConfig()).params
+    length = params.max_chain_len
+    for div_sel in (0, 2):
+        cfg = StreamConfig(sessions=[Session(mode=1, patterns=3, init=16)], div_sel=div_sel,
+                           packet_m1=0)
+        for place, words in (("lead-in", 3), ("window 1", 16 + length + 3)):
+            progress(f"DIV {cfg.div}: 300 cycles without a word at INIT word 3 of the {place}")
+            bench = StreamBench(dut, cfg, supply=stall_once(words, 300))
+            await bench.reset()
+            await bench.run()
+            waited = len(bench.edges("shift_init_wait"))
+            assert waited >= 300, f"only {waited} cycles of INIT wait"
+            assert bench.edges("res_ran") == [0] and not bench.edges("res_aborted")
+            assert len(bench.edges("shift_rx_take")) == words_of_run(cfg, params), \
+                f"{len(bench.edges('shift_rx_take'))} words taken"
+            sess = cfg.session(0)
+            for w0 in bench.edges("shift_window_w0"):
+                for domain, pulses in enumerate(capture_pulses(bench, w0, cfg, sess)):
+                    assert len(pulses) == ((sess.pulse_count >> (2 * domain)) & 3) + 1, \
+                        f"window at {w0}: domain {domain} pulses {pulses}"
 
 
 def abort_when(condition):
@@ -319,6 +362,54 @@ CHECK_CASES = [
 ]
 
 
+def receive_only(**overrides):
+    """One top-up session on a node with only its receive part enabled."""
+    cfg = StreamConfig(sessions=[Session(mode=1, patterns=1, init=4)], tx_en=0)
+    for name, value in overrides.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+# Cases for the large build: 16 channels and 8 lanes, so the in part of 17 bits needs three
+# bus cycles, and both parts need five
+LARGE_CHECK_CASES = [
+    ("DIV 2 on 8 lanes, in part in 3 cycles", receive_only(div_sel=0, packet_m1=2), (24, 0)),
+    ("DIV 2 on 8 lanes, 2 cycles too short for the in part",
+     receive_only(div_sel=0, packet_m1=1), (21, 0)),
+    ("DIV 2 on 8 lanes with the default INIT", with_session(receive_only(div_sel=0, packet_m1=2),
+                                                             0, init=0), (24, 0)),
+    ("DIV 4 with a packet of 3 cycles", receive_only(div_sel=1, packet_m1=2), (0, 0)),
+    ("DIV 8 with a packet of 3 cycles", receive_only(div_sel=2, packet_m1=2), (0, 0)),
+    ("in part ending on the last bit of 3 cycles", receive_only(div_sel=1, packet_m1=2, offset=7),
+     (0, 0)),
+    ("in part one bit past 3 cycles", receive_only(div_sel=1, packet_m1=2, offset=8), (21, 0)),
+    ("DIV 4, 4 cycles, pattern period just long enough",
+     receive_only(div_sel=1, packet_m1=3, se_pre=10, se_post=10), (0, 0)),
+    ("DIV 4, 4 cycles, pattern period one cycle short",
+     receive_only(div_sel=1, packet_m1=3, se_pre=10, se_post=9), (24, 0)),
+    ("DIV 4, 5 cycles", receive_only(div_sel=1, packet_m1=4), (24, 0)),
+    ("DIV 8, 8 cycles, pattern period just long enough",
+     with_session(receive_only(div_sel=2, packet_m1=7, se_pre=10, se_post=10), 0, init=1),
+     (0, 0)),
+    ("DIV 8, 8 cycles, pattern period one cycle short",
+     with_session(receive_only(div_sel=2, packet_m1=7, se_pre=10, se_post=9), 0, init=1),
+     (24, 0)),
+    ("DIV 8, INIT of 16", with_session(receive_only(div_sel=2, packet_m1=2), 0, init=16), (0, 0)),
+    ("DIV 8, INIT of 17", with_session(receive_only(div_sel=2, packet_m1=2), 0, init=17),
+     (24, 0)),
+    ("slow re-run alone", StreamConfig(sessions=[Session(mode=2, diag_session=1),
+                                                 Session(mode=0, patterns=1)],
+                                       div_sel=1, packet_m1=4), (0, 0)),
+    ("top-up after a slow re-run",
+     StreamConfig(sessions=[Session(mode=2, diag_session=1), Session(mode=0, patterns=1),
+                            Session(mode=1, patterns=1, init=4)], div_sel=1, packet_m1=4),
+     (24, 2)),
+]
+
+# Directed cases of each build, keyed by NUM_CHANNELS and SSN_WIDTH
+DIRECTED_CASES = {(2, 8): CHECK_CASES, (16, 8): LARGE_CHECK_CASES}
+
+
 def random_check_config(rng, params):
     sessions = []
     for _ in range(rng.randint(1, params.num_sessions)):
@@ -362,7 +453,7 @@ async def check_code_of(dut, cfg):
 async def stream_config_check(dut):
     """Codes 19 to 24 in their order among the other codes."""
     params = StreamBench(dut, StreamConfig()).params
-    for name, cfg, (code, session) in CHECK_CASES:
+    for name, cfg, (code, session) in DIRECTED_CASES[(params.num_channels, params.ssn_width)]:
         assert expected_check(cfg, params) == (code, session), f"case '{name}' builds another code"
         _, got = await check_code_of(dut, cfg)
         progress(f"{name}: code {got[0]} session {got[1]}")
@@ -378,6 +469,66 @@ async def stream_config_check(dut):
     progress(f"random runs gave codes {sorted(seen)}")
 
 
+def window_fields(target, half):
+    """SE_PRE, SE_POST and first slot of domain 0 that give a capture window of target."""
+    for se_pre in range(1, 16):
+        for se_post in range(1, 16):
+            for start in range(13):
+                if se_pre + start + 1 + max(se_post, half) == target:
+                    return se_pre, se_post, start
+    return None
+
+
+def boundary_configs(params):
+    """Top-up runs at every DIV and PACKET_CYCLES whose in part fits, with the pattern-period
+    rule met exactly and missed by one cycle where the fields can reach it, and INIT at 16 and
+    17."""
+    smallest = ceil_div(params.num_channels + 1, params.ssn_width)
+    configs = []
+    for div_sel, div in ((0, 2), (1, 4), (2, 8)):
+        for packet in range(smallest, div + 2):
+            for init in (1, 4, 16, 17):
+                base = StreamConfig(sessions=[Session(mode=1, patterns=1, init=init, domains=1,
+                                                      pulse_count=0, pulse_start=0)],
+                                    div_sel=div_sel, packet_m1=packet - 1, tx_en=0)
+                configs.append(base)
+                for slack in (0, -1):
+                    # Find the window that leaves this slack
+                    probe = replace(base)
+                    window = slack - bandwidth_slack(probe, probe.session(0), params) + \
+                        probe.window(probe.session(0), params)
+                    fields = window_fields(window, div // 2) if window >= init else None
+                    if fields is None:
+                        continue
+                    se_pre, se_post, start = fields
+                    cfg = replace(base, se_pre=se_pre, se_post=se_post,
+                                  sessions=[replace(base.sessions[0], pulse_start=start)])
+                    if bandwidth_slack(cfg, cfg.session(0), params) == slack:
+                        configs.append(cfg)
+    return configs
+
+
+@cocotb.test()
+async def stream_bandwidth_rule(dut):
+    """Code 24 against the rule at its edges for every DIV and packet length of the build."""
+    params = StreamBench(dut, StreamConfig()).params
+    configs = boundary_configs(params)
+    counts = {}
+    edges = 0
+    for cfg in configs:
+        expected = expected_check(cfg, params)
+        _, got = await check_code_of(dut, cfg)
+        sess = cfg.session(0)
+        slack = bandwidth_slack(cfg, sess, params)
+        edges += slack in (0, -1)
+        assert got == expected, (f"DIV {cfg.div}, PACKET_CYCLES {cfg.packet_cycles}, INIT "
+                                 f"{sess.init}, window {cfg.window(sess, params)}, slack {slack}: "
+                                 f"code {got}, expected {expected}")
+        counts[got[0]] = counts.get(got[0], 0) + 1
+    assert edges, "no configuration reached the pattern-period limit"
+    progress(f"{len(configs)} runs, {edges} at the pattern-period limit, codes {counts}")
+
+
 SOURCES = [
     REPO_ROOT / "rtl" / "tech" / "bdf_sync.v",
     REPO_ROOT / "rtl" / "tech" / "bdf_clock_gate.v",
@@ -390,21 +541,31 @@ SOURCES = [
     REPO_ROOT / "rtl" / "sva" / "bdf_seq_checker.sv",
     REPO_ROOT / "rtl" / "sva" / "bdf_seq_cover.sv",
     REPO_ROOT / "rtl" / "sva" / "bdf_shift_checker.sv",
+    REPO_ROOT / "rtl" / "sva" / "bdf_occ_checker.sv",
     REPO_ROOT / "dv" / "units" / "seq" / "bdf_seq_bind.sv",
     REPO_ROOT / "dv" / "units" / "seq" / "bdf_tb_seq_stream.sv",
 ]
 
+# The large build has the large die's chain length and stream fields, and runs only the
+# configuration check, because its sessions would be long
+LARGE = {"MAX_CHAIN_LEN": 1024, "NUM_CHAINS": 512, "NUM_CHANNELS": 16, "NUM_DOMAINS": 8,
+         "PRPG_WIDTH": 64, "NUM_SESSIONS": 8, "NUM_SEEDS": 32, "GOLDEN_DEPTH": 256,
+         "NUM_MEMS": 16, "SSN_WIDTH": 8}
+
 BUILDS = {
-    "small": {"MAX_CHAIN_LEN": 8, "NUM_CHAINS": 4},
+    "small": ({"MAX_CHAIN_LEN": 8, "NUM_CHAINS": 4}, None),
+    "large": (LARGE, ["stream_config_check", "stream_bandwidth_rule"]),
 }
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_seq_stream(build):
+    parameters, testcase = BUILDS[build]
     run_cocotb(
         "bdf_tb_seq_stream",
         SOURCES,
         __name__,
         includes=[REPO_ROOT / "rtl" / "include"],
-        parameters=BUILDS[build],
+        parameters=parameters,
+        testcase=testcase,
     )
