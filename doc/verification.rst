@@ -220,7 +220,7 @@ tester captures die 1's output. Each die has its own ``clk``, APB port, ``rst_n`
 ``rst_ack`` responder and JTAG pins. ``dv/top/stream_env.py`` drives ``ssn_clk`` and the
 two ``clk`` inputs at 15.625 ns, each ``clk`` with a phase of its own (3.9 ns and 11.3 ns
 after ``ssn_clk``) and a jitter of up to 250 ps on every edge that does not accumulate.
-``chan_in`` carries random noise throughout, which a block in stream mode must ignore.
+``chan_in`` carries random noise throughout a stream run, which the block must ignore.
 
 The tester works at the falling edge of ``ssn_clk``. It reads ``ssn_data_out`` there,
 which is what a next node would sample at the rising edge before, and sets
@@ -243,16 +243,19 @@ session before, with a re-run's fast-forward in front), the first shift pulse, t
 top-up lead-in extension of 32 x ``PACKET_CYCLES`` and the end ``DIV`` + 5 edges after
 the last shift pulse. These edges are kept in ``STREAM_RUN_TIMING`` in
 ``dv/model/stream.py`` and nowhere else. A memory session has no end edge in the model,
-so a stream run with one cannot be scheduled. The withheld-word tests send at most 28
-words as early as the schedule allows and then stop, so the block waits at a chosen
-word.
+so a stream run with one cannot be scheduled. A test that makes the block wait at a
+chosen word stops sending before it. The load-wait tests send at most 28 words as early as
+the schedule allows, and the INIT-wait tests send theirs on the schedule.
 
 Each run is checked against the model: ``STICKY``, ``ERROR_INFO`` and every result record
 word, every ``cut_clk`` pulse of every domain in test mode against the pin-mode load
 timeline (so the pattern period and every capture edge equal those of pin mode),
 the first shift pulse and the exit request at the edges of the stream run timing (where
 no raw unload waits), ``STREAM_STATUS``, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT``,
-every raw word, and ``chan_out`` and ``chan_strobe`` low.
+every raw word, and ``chan_out`` and ``chan_strobe`` low. ``StreamTopUpTest`` then runs
+the same sessions again in pin mode, with each die's words presented on ``chan_in`` in
+the cycles in which ``chan_strobe`` is high, and requires the same record words and the
+same pulses, counted from the first, as in the stream run.
 
 .. list-table::
    :header-rows: 1
@@ -261,28 +264,38 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
      - Builds
      - Checks
    * - ``StreamTopUpTest``
-     - ``stream_small``, ``stream_wide``
+     - ``stream_small``
      - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
-       accepts, one of 240 patterns, and short sessions of at most 24 words on the wide
-       build
+       accepts for their shared packet, 240 patterns at ``DIV`` 2 and 32 at ``DIV`` 4 and
+       8, no overrun and no wait, each run again in pin mode with equal records and
+       pulses
    * - ``StreamRerunTest``
-     - ``stream_small``, ``stream_wide``
+     - ``stream_small``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
        the same packet, every raw word
    * - ``StreamInitAbortTest``
      - ``stream_small``
-     - ABORT and timeout in an INIT wait on a capture slot (every domain's pulses of the
-       window, the exit request after ``SE_POST`` and the abort)
+     - ABORT and timeout in an INIT wait on a capture slot, each pending inside the window
+       (ABORT completing at ``W0`` of window 0, and the timeout at ``S`` + 1024 in a later
+       window, whose position the test sets by its choice of ``INIT``): ``W0`` at its
+       stream run edge, every domain's pulses up to the end of the window, and the exit
+       request after ``SE_POST``
    * - ``StreamStaleWordsTest``
      - ``stream_small``
      - a retry after a run aborted in an INIT wait, with eight stale words in the receive
-       FIFO at START, and code 20 after words sent in pin mode overran the FIFO
-       (``STICKY`` bit 7 alone), with the flag cleared by the node enable
+       FIFO and more in every packet on the bus until START is accepted, and code 20
+       after words sent in pin mode overran the FIFO (``STICKY`` bit 7 alone), with the
+       flag cleared by the node enable
    * - ``StreamWaitAbortTest``
      - ``stream_small``
      - ABORT and timeout in a load wait, a tester that stops sending ended by the
        timeout, and ABORT and timeout in a raw-unload wait (``PACKET_CYCLES`` 16 at
-       ``DIV`` 2), with every raw word on the bus the next one of the re-run
+       ``DIV`` 2), with every raw word on the bus the next one of the re-run, then a whole
+       top-up run after the aborted re-runs
+   * - ``StreamPinsAfterAbortTest``
+     - ``stream_small``
+     - three re-runs ended by ABORT or the timeout in a raw-unload wait, each followed by
+       ``STREAM_CTRL`` cleared, with ``chan_out`` and ``chan_strobe`` low in mission mode
    * - ``StreamConfigTest``
      - ``stream_small``
      - codes 19 and 21 to 24: timeout off, field past the end, node or part off for
@@ -297,53 +310,82 @@ every raw word, and ``chan_out`` and ``chan_strobe`` low.
    * - ``StreamResetTest``
      - ``stream_small``
      - ``rst_n`` of each die during the other's top-up, with an access in the first cycle
-       that the reset die accepts after it, and an overrun from words sent too far ahead
+       that the reset die accepts after it, ``rst_n`` of die 0 during its own top-up beside
+       die 1's (test mode left at once, stream registers, ``STICKY`` and records at their
+       reset values, die 1 unaffected), and an overrun from words sent too far ahead
        (abort source 4, ``STICKY`` bits 2 and 7)
    * - ``StreamRawResetTest``
      - ``stream_small``
      - ``rst_n`` of each die during the other's raw unload, with an access after it, and a
-       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload
+       TAP reset of die 0 (``trst_n`` and five ``tms`` cycles) during its own raw unload,
+       with an access in the first cycle after ``trst_n`` rises and the stream registers
+       and status unchanged
+   * - ``StreamFirstUseTest``
+     - ``stream_small``
+     - the first runs after power-on and after ``rst_n`` of both dies: a top-up run on die 0
+       whose tester sends INIT word 0 of the lead-in (then slice 0 of load 0) 32 cycles
+       after its take edge, so the run moves later by that lateness (one cycle less to five
+       more, for the 4-cycle crossing and the one-cycle uncertainty of ``w``) and keeps its
+       pin-mode pulses and signature, beside a re-run on die 1 whose out parts carry
+       nothing before its first raw word
    * - ``StreamFieldTest``
-     - ``stream_wide``, ``stream_narrow``
-     - top-up in parts that span two bus cycles or end at the packet's last bit, at 32
-       lanes, and on one lane in a 3-cycle packet
+     - ``stream_small``, ``stream_narrow``
+     - 16-pattern top-up through in parts that span two bus cycles or end at the packet's
+       last bit: at 32 lanes die 0 at bit 31 and die 1 at the last three bits of a
+       2-cycle packet, and on one lane die 1 alone in a 3-cycle packet
    * - ``StreamLongPacketTest``
      - ``stream_narrow``
      - a raw unload from a field at the last three bits of a 256-cycle packet on one
        lane, with die 0's node off
 
-A failed bound assertion stops the whole simulation, so the tests that meet a known
-checker failure run in groups of their own, as strict expected failures in
-``dv/top/test_stream.py``:
+The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
+and its bus at 32 lanes, and ``stream_narrow`` has 4 chains of 4 cells on 2 channels and
+one lane, so the two ends of the ``SSN_WIDTH`` range are simulated. Each has one memory
+per die. The 8 lanes of the small and large builds and the large build itself are not
+simulated here, and with 32 lanes two in parts of the small build always share one bus
+cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run at ``PACKET_CYCLES`` 1.
+``dv/units/ssn_node`` covers the node at every width.
+
+Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
+past a failed bound assertion, so every test still gives the verdict of its own checks.
+``test_stream_assertions`` then requires that no bound assertion failed in the group. The
+failures of the present design are strict expected failures, a test in
+``KNOWN_FAILURES`` and the assertions of a group by name in ``KNOWN_ASSERTIONS``. Any other
+assertion failing in such a group fails the test:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Test
+   * - Test or group
      - Failure
-   * - ``StreamWaitAbortTest``, ``StreamLongPacketTest``
-     - ``bdf_occ_checker`` reports ``shift_pulse_present`` as soon as a load waits for a
-       word or a raw unload waits for a free transmit entry. The checker expects every
-       shift period to last ``DIV`` cycles, and the specification lets a streamed load or
-       raw unload stretch it.
-   * - ``StreamStaleWordsTest``
-     - ``bdf_async_fifo_checker`` reports ``fifo_head_pointer`` on the receive FIFO of die
-       0 about two cycles after a START that empties it while it holds words.
+   * - ``StreamPinsAfterAbortTest``
+     - After a re-run that ABORT or the timeout ended in a raw-unload wait, ``chan_out``
+       carries the last raw word put into the transmit FIFO from the edge at which
+       ``STREAM_CTRL`` returns the channel source to the pins, and keeps it while the block
+       is idle. ``bdf_top_checker`` reports ``a_channels_quiet_in_mission`` for it. A run
+       whose last raw word is zero shows nothing.
+   * - ``stream_small_wait``, ``stream_small_pins``, ``stream_narrow_raw``
+     - ``bdf_occ_checker`` reports ``shift_pulse_present``, ``shift_pulse_single`` and
+       ``no_stray_pulse``, and ``bdf_bypass_checker`` reports ``raw_slice_spacing``, as
+       soon as a load waits for a word or a raw unload waits for a free transmit entry.
+       The checkers expect every shift period to last ``DIV`` cycles, and the
+       specification lets a streamed load or raw unload stretch it.
+   * - ``stream_small_wait``, ``stream_small_pins``
+     - ``bdf_bypass_checker`` reports ``ring_holds_in_raw_unload`` in the run after a
+       re-run that an abort ended in a raw-unload wait: once in a following re-run, and at
+       every INIT step of a following top-up run. The signatures of those runs match the
+       model, so the ring steps correctly, and the checker's view of the raw unload
+       outlives the abort.
 
-Without the bound checkers (the same sources less ``rtl/sva``), every check of these
-three tests passes, the retry's signature and the code 20 refusal included.
-
-The builds keep the chains short: ``stream_small`` is the small build with 16-cell
-chains, ``stream_wide`` has 64 chains of 8 cells on 4 channels and 32 lanes, and
-``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane. Each has one memory
-per die. The large build is not simulated here. ``dv/top/test_stream_model.py`` checks the
-model alone: the field layout at 1, 8 and 32 lanes, packets through the builder and the
-monitor, codes 19 to 24 alone and in order, the bandwidth statements of the
-specification for a large and a small die on 8 lanes (``DIV`` 2 refused with 3 bus
-cycles), the stream run edges of top-up, BIST and re-run sessions against the pattern
-timeline, the schedule margins over two top-up sessions with a BIST session between them
-at every ``DIV``, and the outcome of a stream error.
+``dv/top/test_stream_model.py`` checks the model alone: the field layout at 1, 8 and 32
+lanes, packets through the builder and the monitor, codes 19 to 24 alone and in order,
+the bandwidth statements of the specification for a large and a small die on 8 lanes
+(``DIV`` 2 on the large die refused with 3 bus cycles by code 24, and with 2 by code 21
+because its in part does not fit), hand-worked cases at the edge of the bandwidth rule,
+the stream run edges of top-up, BIST and re-run sessions against the pattern timeline,
+the schedule margins over two top-up sessions with a BIST session between them at every
+``DIV``, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------

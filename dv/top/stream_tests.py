@@ -13,7 +13,7 @@ from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, RunResult
-from dv.model.regs import Globals, Session, StreamConfig
+from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
@@ -21,7 +21,7 @@ SIM_TIMEOUT_MS = 40
 POLL_CYCLES = 64
 ENABLE_LIMIT = 64
 TX_DRAIN_PACKETS = 16
-SHORT_INIT = 4
+FIELD_INIT = 4
 
 # Pulse program of four capture slots: domain 0 in slots 0 and 1, domain 1 in 2 and 3
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
@@ -292,14 +292,17 @@ class StreamTest(uvm_test):
         error_info = await apb.read(regs.ERROR_INFO)
         self.expect(error_info == result.error_info, f"{label}: ERROR_INFO {error_info:#x}, "
                     f"expected {result.error_info:#x}")
+        records = []
         for session in range(self.params["NUM_SESSIONS"]):
             expected = result.records[session].words()
             for word in range(8):
                 value = await apb.read(regs.result_address(session, 4 * word))
+                records.append(value)
                 self.expect(value == expected[word], f"{label}: session {session} record word "
                             f"{word} is {value:#x}, expected {expected[word]:#x}")
         await apb.write(regs.STICKY, regs.STICKY_MASK)
         self.last_results[plan.die] = result
+        return records
 
     async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
         apb = self.die(plan.die).apb
@@ -313,13 +316,14 @@ class StreamTest(uvm_test):
             count = await apb.read(regs.STREAM_TX_COUNT)
             self.expect(count == tx, f"{label}: STREAM_TX_COUNT {count}, expected {tx}")
 
-    def check_quiet_channels(self, plan, label):
-        """chan_out and chan_strobe stay low in stream mode."""
+    def check_quiet_channels(self, plan, label, since=None):
+        """chan_out and chan_strobe stay low in stream mode, and in mission mode from since."""
         die = self.die(plan.die)
-        since = die.clock.edge_time(plan.start_edge)
+        if since is None:
+            since = die.clock.edge_time(plan.start_edge)
         for name in ("chan_out", "chan_strobe"):
             high = die.logs[name].high_since(since)
-            self.expect(not high, f"{label}: {name} went high at {high[:3]} ps in stream mode")
+            self.expect(not high, f"{label}: {name} went high at {high[:3]} ps")
 
     def test_pulses(self, die, domain, after_edge):
         """cut_clk pulses of one domain while cut_test_mode is high, because the gates are open
@@ -442,61 +446,36 @@ class StreamTest(uvm_test):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamTopUpTest(StreamTest):
-    """Top-up sessions on both dies at once, at every DIV that the bandwidth rule accepts,
-    signed against the model with pin-mode pulses and no overrun or stall."""
+    """Long top-up sessions on both dies at once, at every DIV that the bandwidth rule
+    accepts, signed against the model with no overrun or stall, and run again in pin mode
+    with the same signatures and pulses."""
 
     LONG_PATTERNS = 240
+    PATTERNS = 32
 
     async def scenario(self):
-        # Short sessions whose words all fit the margin, scheduled without T_k
-        await self.short_sessions()
-
-        # Long sessions on the full schedule
-        divs = self.accepted_divs(0)
+        divs = self.accepted_divs()
         self.progress(f"DIV {[regs.DIV_VALUES[d] for d in divs]} accepted at the default INIT")
+        if not self.expect(divs, "the bandwidth rule accepts no DIV for two dies on this build"):
+            return
+
+        # The long session at the fastest DIV, where the bus has the least to spare
         for div_sel in divs:
-            patterns = self.LONG_PATTERNS if div_sel == divs[0] else 24
+            patterns = self.LONG_PATTERNS if div_sel == divs[0] else self.PATTERNS
             await self.both_dies(div_sel, patterns)
 
-    def accepted_divs(self, init):
+    def accepted_divs(self):
         """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
         configs, packet_cycles = topup_layout(self.channels, self.width)
-        config = configs[1]
         accepted = []
         for div_sel in (0, 1, 2):
             run = Globals(sessions=1, div_sel=div_sel, timeout=1)
             session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                              init=init, **FOUR_SLOTS)
-            if config_check.bandwidth_ok(run, session, config, self.params) \
-                    and config_check.field_fits(config, self.params):
+                              **FOUR_SLOTS)
+            if all(config_check.bandwidth_ok(run, session, config, self.params)
+                   and config_check.field_fits(config, self.params) for config in configs):
                 accepted.append(div_sel)
         return accepted
-
-    def short_patterns(self, run, init):
-        """Most patterns of a session whose words all fit the first 24 of the schedule."""
-        per_load = self.model.init_eff(run, Session(mode=regs.MODE_TOPUP, init=init)) \
-            + self.params["MAX_CHAIN_LEN"]
-        return stream.AHEAD_WORDS // per_load - 1
-
-    async def short_sessions(self):
-        init = SHORT_INIT
-        for div_sel in self.accepted_divs(SHORT_INIT):
-            run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=64)
-            patterns = self.short_patterns(run, init)
-            if patterns < 1:
-                self.progress(f"DIV {run.div}: a short session does not fit 24 words")
-                continue
-            label = f"short top-up at DIV {run.div}"
-            configs, packet_cycles = topup_layout(self.channels, self.width)
-            plans = []
-            for die in range(2):
-                die_run = replace(run)
-                sessions = [self.topup(die_run, patterns, init=init, checkpoint=1)]
-                self.with_goldens(die_run, sessions)
-                plans.append(self.plan(die, die_run, sessions, configs[die]))
-            await self.enable_stream(configs, packet_cycles)
-            await self.run_plans(plans, label, early=True)
-            await self.check_topup(plans, label)
 
     async def both_dies(self, div_sel, patterns):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
@@ -511,19 +490,68 @@ class StreamTopUpTest(StreamTest):
         edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
         await self.run_plans(plans, label, take_edges=edges)
-        await self.check_topup(plans, label)
+        streamed = await self.check_topup(plans, label)
+        await self.pin_mode(plans, label, streamed)
 
     async def check_topup(self, plans, label):
+        """Model checks of every die's stream run. Returns each die's record words and pulses."""
+        observed = {}
         for plan in plans:
             die_label = f"{label}, die {plan.die}"
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
                         f"with code {plan.result.error_code}")
+            pulses = self.relative_pulses(plan)
             self.check_pulses(plan, die_label)
             self.check_run_edges(plan, die_label)
             self.check_quiet_channels(plan, die_label)
-            await self.check_results(plan, die_label)
+            records = await self.check_results(plan, die_label)
             await self.check_stream_status(plan, die_label, rx=len(plan.words), tx=0)
+            observed[plan.die] = (records, pulses)
         self.progress(f"{label}: signatures, pulses, run edges and word counts checked")
+        return observed
+
+    def relative_pulses(self, plan):
+        """cut_clk pulses of every domain in test mode, counted from the first."""
+        die = self.die(plan.die)
+        pulses = [self.test_pulses(die, domain, plan.start_edge)
+                  for domain in range(self.params["NUM_DOMAINS"])]
+        origin = min((edges[0] for edges in pulses if edges), default=0)
+        return [[edge - origin for edge in edges] for edges in pulses]
+
+    async def pin_mode(self, plans, label, streamed):
+        """The same sessions on both dies in pin mode, with the words on chan_in."""
+        label = f"{label} in pin mode"
+        await self.disable_nodes()
+        pin_plans = []
+        for plan in plans:
+            config = StreamConfig(source=0)
+            await self.die(plan.die).apb.write_all(regs.stream_writes(config))
+            pin_plans.append(self.plan(plan.die, plan.run, plan.sessions, config))
+
+        async def one(plan):
+            die = self.die(plan.die)
+            await self.program(plan.die, plan.run, plan.sessions)
+            die.feed(stream.topup_words(self.model, plan.run, plan.sessions))
+            await self.start(plan)
+            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config))
+            die.stop_feed()
+
+        await Combine(*[cocotb.start_soon(one(plan)) for plan in pin_plans])
+        for plan in pin_plans:
+            die, die_label = self.die(plan.die), f"{label}, die {plan.die}"
+            self.expect(len(die.taken) == len(die.words) and not die.extra,
+                        f"{die_label}: {len(die.taken)} of {len(die.words)} words taken, "
+                        f"{die.extra} strobes past the last")
+            pulses = self.relative_pulses(plan)
+            self.check_pulses(plan, die_label)
+            records = await self.check_results(plan, die_label)
+            stream_records, stream_pulses = streamed[plan.die]
+            self.expect(records == stream_records, f"{die_label}: result records differ from "
+                        f"the stream run's")
+            same = [domain for domain, (a, b) in enumerate(zip(pulses, stream_pulses)) if a == b]
+            self.expect(len(same) == self.params["NUM_DOMAINS"], f"{die_label}: only domains "
+                        f"{same} pulse at the stream run's edges")
+        self.progress(f"{label}: records and pulses equal to the stream run's")
 
 
 # Diagnostic re-run
@@ -578,61 +606,95 @@ class AbortScenarios(StreamTest):
     """Runs that wait for a withheld word or a free transmit entry, and aborts in them."""
 
     WITHHELD_SLICE = 5
+    STALE_HELD = 8
 
-    def init_split(self, run, session):
-        """Words up to an INIT word of window 0 whose edge falls on a capture slot."""
+    def init_split(self, run, session, load=0):
+        """Words up to an INIT word of the window after a load whose edge falls on a capture
+        slot."""
         load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
         slots = [load_timeline.capture_slot(k) for k in range(load_timeline.nslot)]
         init_edges = load_timeline.topup_init_edges()
         inside = [i for i, edge in enumerate(init_edges) if slots[0] <= edge < slots[-1]]
         if not inside:
-            raise AssertionError(f"no INIT step of window 0 falls on a capture slot: INIT at "
+            raise AssertionError(f"no INIT step of a window falls on a capture slot: INIT at "
                                  f"{init_edges}, slots at {slots}")
         per_load = len(load_timeline.channel_edges())
-        return per_load + inside[0], load_timeline
+        return per_load * (load + 1) + inside[0], load_timeline
+
+    def window_edges(self, run, session, load):
+        """(W0, Q) of the window after a load of session 0, counted from S, with Q the edge at
+        which its SE_POST cycles end."""
+        load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+        first = stream.StreamRunTimeline(run, [session], self.params,
+                                         receive_only()).first_pulses()[0]
+        w0 = first + load * load_timeline.period + load_timeline.w0
+        return w0, w0 + load_timeline.se_pre + load_timeline.nslot + load_timeline.se_post
+
+    def timeout_window(self, run):
+        """(INIT, load) of a top-up session whose timeout at S + 1024 falls in a window
+        after W0 and before its edge Q - 1, so that the abort waits for the window's end."""
+        expiry = 1024 * run.timeout
+        for init in range(3, config_check.STREAM_MAX_INIT + 1):
+            probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
+                            init=init, **FOUR_SLOTS)
+            for load in range(expiry):
+                w0, q = self.window_edges(run, probe, load)
+                if w0 > expiry:
+                    break
+                if w0 <= expiry <= q - 1:
+                    return init, load
+        raise AssertionError(f"no INIT puts a window over edge S + {expiry}")
 
     async def init_wait(self, source, label=None):
         label = label or f"{source} in an INIT wait"
         timeout = 1 if source == "timeout" else 0xFFFF
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=timeout)
-        sessions = [self.topup(run, 3, checkpoint=1)]
+        init, load = self.timeout_window(run) if source == "timeout" else (0, 0)
+        sessions = [self.topup(run, load + 2, init=init, checkpoint=1)]
         self.with_goldens(run, sessions)
-        sent, load_timeline = self.init_split(run, sessions[0])
-        plan = self.plan(0, run, sessions, receive_only(), abort=(0, 0, source))
+        sent, load_timeline = self.init_split(run, sessions[0], load)
+        w0, q = self.window_edges(run, sessions[0], load)
+        plan = self.plan(0, run, sessions, receive_only(), abort=(0, load, source))
         await self.enable_stream([plan.config, None], 1)
         await self.program(0, run, sessions)
         await self.start(plan)
-        words = stream.topup_words(self.model, run, sessions)[:sent]
-        self.schedule(plan, words)
+        words = stream.topup_words(self.model, run, sessions)
+        self.schedule(plan, words[:sent], self.take_edges(plan)[:sent])
+        w0 += plan.start_edge
+        q += plan.start_edge
 
-        # ABORT once window 0 has begun, while the INIT word after the last one sent waits
+        # Complete ABORT in the window's first cycle, after its decision point, while the
+        # INIT word after the last one sent waits
         die = self.die(0)
         transfer = None
         if source == "key":
-            w0 = await self.wait_change(die, "cut_se", plan.start_edge, rising=False)
+            while die.clock.edge < w0 - 2:
+                await Timer(PERIOD_PS, unit="ps")
             transfer = await die.apb.write(regs.CTRL, regs.ABORT_KEY)
             self.progress(f"{label}: ABORT accepted at edge {transfer.complete_edge}, W0 at {w0}")
-        await self.wait_idle(0, 4096)
-        self.check_pulses(plan, label, last_load=0, last_window=True)
-        self.check_exit(plan, label, self.pending_edges(plan, source, transfer), load_timeline)
+        await self.wait_idle(0, self.run_cycles(run, sessions, plan.config))
+
+        # The abort becomes pending inside the window after load `load`
+        pending = self.pending_edges(plan, source, transfer)
+        self.expect(w0 - 1 <= pending[0] and pending[1] <= q - 1, f"{label}: the abort is "
+                    f"pending from {pending[0]} to {pending[1]}, not inside the window from "
+                    f"{w0} to {q - 1}")
+        se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
+                    if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
+        self.expect(se_falls[load:load + 1] == [w0], f"{label}: window {load} begins at "
+                    f"{se_falls[load:load + 1]}, the stream run timing gives {w0}")
+        self.check_pulses(plan, label, last_load=load, last_window=True)
+        self.check_exit(plan, label, pending, q)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent)
         return plan, sent
 
-    def check_exit(self, plan, label, pending, load_timeline=None):
+    def check_exit(self, plan, label, pending, window_done=None):
         """rst_req at the edge after the stop that the specification gives for an abort
         pending from edge A in pending[0] to pending[1]: A + 3 in a load, raw-unload or late
         INIT wait, and Q + 2 in an INIT wait of a window whose SE_POST ends at Q."""
         die = self.die(plan.die)
         requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
-        window_done = None
-        if load_timeline is not None:
-            se_falls = [die.clock.cycle_at(t) for t, v in die.logs["cut_se"].changes
-                        if t >= die.clock.edge_time(plan.start_edge) and not v & 1]
-            if not self.expect(se_falls, f"{label}: no capture window"):
-                return
-            window_done = se_falls[0] + load_timeline.se_pre + load_timeline.nslot \
-                + load_timeline.se_post
         expected = set()
         for pending_edge in range(pending[0], pending[1] + 1):
             if window_done is not None and pending_edge <= window_done - 1:
@@ -707,7 +769,7 @@ class AbortScenarios(StreamTest):
 
         # Every word on the bus is the next raw word of the whole re-run
         pushed = await die.apb.read(regs.STREAM_TX_COUNT)
-        self.check_raw(plan, monitors[0], label, complete=False)
+        expected = self.check_raw(plan, monitors[0], label, complete=False)
         self.expect(len(monitors[0].words) == pushed, f"{label}: {len(monitors[0].words)} raw "
                     f"words on the bus, {pushed} put into the transmit FIFO")
         if seen is not None:
@@ -720,23 +782,44 @@ class AbortScenarios(StreamTest):
         plan.result = stream.stream_run(self.model, run, sessions, self.cut_model, config,
                                         abort=(0, pushed // unload - 1, source))
         await self.check_results(plan, label)
+        return plan, expected[pushed - 1] if 0 < pushed <= len(expected) else None
 
     async def retry(self):
-        """A run aborted in an INIT wait, stale words in the receive FIFO, and the run again."""
+        """A run aborted in an INIT wait, and the run again with stale words of the aborted
+        run in the receive FIFO and on the bus at START."""
         label = "retry after an abort"
         plan, sent = await self.init_wait("key", f"{label}, aborted run")
         run, sessions = plan.run, plan.sessions
         words = stream.topup_words(self.model, run, sessions)
-
-        # Stale words of the aborted run reach the receive FIFO before START
-        stale = words[sent:sent + 8]
         field = stream.Field.of(plan.config, self.channels)
-        first = self.env.next_packet()
-        self.env.bus.builder.put_schedule(field, range(first, first + len(stale)), stale)
-        await Timer((len(stale) + 16) * PERIOD_PS, unit="ps")
+        builder = self.env.bus.builder
         retry = self.plan(0, run, sessions, plan.config)
-        edges = {0: self.take_edges(retry)}
-        await self.run_plans([retry], label, take_edges=edges)
+        await self.program(0, run, sessions)
+
+        # Put stale words into the receive FIFO
+        stale = words[sent:sent + self.STALE_HELD]
+        first = self.env.next_packet()
+        builder.put_schedule(field, range(first, first + len(stale)), stale)
+        await Timer((len(stale) + 16) * PERIOD_PS, unit="ps")
+
+        # Keep stale words on the bus in every packet until START is accepted
+        started = cocotb.start_soon(self.start(retry))
+        in_flight = 0
+        while not started.done():
+            packet = self.env.next_packet(lead_cycles=1)
+            if packet not in builder.packets:
+                builder.put(packet, field, words[(sent + in_flight) % len(words)])
+                in_flight += 1
+            await Timer(PERIOD_PS, unit="ps")
+        await started
+        last_sent = max(builder.packets)
+        self.progress(f"{label}: {len(stale)} stale words held and {in_flight} on the bus up to "
+                      f"packet {last_sent}, START at edge {retry.start_edge}")
+
+        self.schedule(retry, words, self.take_edges(retry))
+        self.expect(retry.packets[0] > last_sent, f"{label}: the first word of the run shares "
+                    f"packet {retry.packets[0]} with a stale one")
+        await self.wait_idle(0, self.run_cycles(run, sessions, plan.config))
         self.check_pulses(retry, label)
         self.check_run_edges(retry, label)
         await self.check_results(retry, label)
@@ -787,8 +870,14 @@ class AbortScenarios(StreamTest):
                                      overrun=1)
         await self.program(0, run, sessions)
         plan = self.plan(0, run, sessions, stream_config)
+        self.expect(plan.result.error_code == config_check.STREAM_OVERRUN, f"{label}: the model "
+                    f"gives code {plan.result.error_code}")
         await self.start(plan)
         await self.wait_idle(0, 1024)
+        die = self.die(0)
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        entered = die.logs["cut_test_mode"].high_since(die.clock.edge_time(plan.start_edge))
+        self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
         await self.check_results(plan, label)
 
         # Clearing the node enable clears the flag
@@ -820,8 +909,8 @@ class StreamStaleWordsTest(AbortScenarios):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamWaitAbortTest(AbortScenarios):
-    """ABORT and timeout in a load wait and in a raw-unload wait, and a tester that stops
-    sending."""
+    """ABORT and timeout in a load wait and in a raw-unload wait, a tester that stops
+    sending, and a top-up run after the aborted raw unloads."""
 
     async def scenario(self):
         for source in ("key", "timeout"):
@@ -829,6 +918,49 @@ class StreamWaitAbortTest(AbortScenarios):
         await self.silent_tester()
         for source in ("key", "timeout"):
             await self.raw_wait(source)
+        await self.topup_after_abort()
+
+    async def topup_after_abort(self):
+        """A whole top-up run after a re-run that an abort ended in a raw-unload wait."""
+        label = "top-up after an aborted raw unload"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 4, checkpoint=2)]
+        self.with_goldens(run, sessions)
+        plan = self.plan(0, run, sessions, receive_only())
+        edges = {0: self.take_edges(plan)}
+        await self.enable_stream([plan.config, None], 1)
+        await self.run_plans([plan], label, take_edges=edges)
+        self.check_quiet_channels(plan, label)
+        self.check_pulses(plan, label)
+        self.check_run_edges(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(plan.words))
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamPinsAfterAbortTest(AbortScenarios):
+    """chan_out and chan_strobe stay low when the channel source returns to the pins after a
+    re-run that an abort ended in a raw-unload wait."""
+
+    async def scenario(self):
+        for source in ("key", "timeout", "key"):
+            plan, last_word = await self.raw_wait(source)
+            label = f"pins after {source} in a raw-unload wait"
+            self.progress(f"{label}: the last raw word put was {last_word:#x}"
+                          if last_word is not None else f"{label}: no raw word was put")
+            await self.pins_quiet(plan, label)
+
+    async def pins_quiet(self, plan, label):
+        die = self.die(plan.die)
+        since = now()
+        transfer = await die.apb.write(regs.STREAM_CTRL, 0)
+        await Timer(64 * PERIOD_PS, unit="ps")
+        for name in ("chan_out", "chan_strobe"):
+            changes = [(die.clock.cycle_at(t), value) for t, value in die.logs[name].changes
+                       if t >= since]
+            self.expect(not any(value for _, value in changes), f"{label}: {name} changed to "
+                        f"{changes[:3]} (edge, value) in mission mode, STREAM_CTRL cleared at "
+                        f"edge {transfer.complete_edge}")
 
 
 # Configuration and registers
@@ -1022,18 +1154,36 @@ class ResetScenarios(StreamTest):
                                   run_die, lambda: self.pulse_reset(1 - run_die))
 
     async def tap_reset_during_raw_unload(self):
+        label = "TAP reset of die 0 during its raw unload"
+
         async def tap_reset():
             die = self.die(0)
+            ctrl = await die.apb.read(regs.STREAM_CTRL)
+            node = await die.apb.read(regs.STREAM_NODE)
             die.signal("trst_n").value = 0
             await Timer(4 * PERIOD_PS, unit="ps")
             die.signal("trst_n").value = 1
+
+            # Read the stream registers in the first cycle after trst_n rises
+            transfer = await die.apb.access(False, regs.STREAM_CTRL)
+            self.expect(not transfer.pslverr and transfer.prdata == ctrl,
+                        f"{label}: first access after trst_n gave STREAM_CTRL "
+                        f"{transfer.prdata:#x} with PSLVERR {transfer.pslverr}, was {ctrl:#x}")
+
+            # Hold TMS high for five TCK cycles and more
             die.signal("tms").value = 1
             for _ in range(6):
                 die.signal("tck").value = 1
                 await Timer(2 * PERIOD_PS, unit="ps")
                 die.signal("tck").value = 0
                 await Timer(2 * PERIOD_PS, unit="ps")
-        await self.raw_unload_run("TAP reset of die 0 during its raw unload", 0, tap_reset)
+            after = await die.apb.read(regs.STREAM_NODE)
+            status = await die.apb.read(regs.STREAM_STATUS)
+            self.expect(after == node, f"{label}: STREAM_NODE {after:#x} after the TAP reset, "
+                        f"was {node:#x}")
+            self.expect(status == regs.STREAM_IN_STEP | regs.STREAM_NODE_ON,
+                        f"{label}: STREAM_STATUS {status:#x} after the TAP reset")
+        await self.raw_unload_run(label, 0, tap_reset)
 
     async def overrun(self):
         """Words sent far ahead of the schedule overrun the receive FIFO in the lead-in."""
@@ -1082,14 +1232,64 @@ class ResetScenarios(StreamTest):
         await self.check_stream_status(plan, label, rx=len(plan.words))
 
 
+    async def reset_during_own_topup(self):
+        """rst_n of die 0 during its own top-up, beside die 1's top-up."""
+        label = "rst_n of die 0 during its own top-up"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        plans = []
+        for die in range(2):
+            die_run = replace(run)
+            sessions = [self.topup(die_run, 24, checkpoint=6)]
+            self.with_goldens(die_run, sessions)
+            plans.append(self.plan(die, die_run, sessions, configs[die]))
+        await self.enable_stream(configs, packet_cycles)
+        for plan in plans:
+            await self.program(plan.die, plan.run, plan.sessions)
+        await Combine(*[cocotb.start_soon(self.start(plan)) for plan in plans])
+        for plan in plans:
+            self.schedule(plan, stream.topup_words(self.model, plan.run, plan.sessions),
+                          self.take_edges(plan))
+
+        # Reset die 0 in its first loads
+        die = self.die(0)
+        await Timer(600 * PERIOD_PS, unit="ps")
+        self.expect(die.logs["cut_test_mode"].value_at(now()), f"{label}: die 0 is not in test "
+                    "mode before the reset")
+        since = now()
+        await self.pulse_reset(0)
+        reset = RunPlan(0, plans[0].run, plans[0].sessions, configs[0], RunResult(
+            records=[ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]))
+        reset.start_edge = plans[0].start_edge
+        self.expect(not die.logs["cut_test_mode"].value_at(now()) and not
+                    die.logs["rst_req"].high_since(since), f"{label}: die 0 still in test mode "
+                    "or requested a reset")
+        for addr in (regs.STREAM_NODE, regs.STREAM_STATUS, regs.STREAM_RX_COUNT):
+            value = await die.apb.read(addr)
+            self.expect(value == regs.STREAM_REGISTERS[addr].reset, f"{label}: "
+                        f"{regs.STREAM_REGISTERS[addr].name} {value:#x} after the reset")
+        await self.check_results(reset, label)
+
+        # Die 1 runs on as if nothing happened
+        plan = plans[1]
+        await self.wait_idle(1, self.run_cycles(plan.run, plan.sessions, plan.config))
+        die_label = f"{label}, die 1"
+        self.check_pulses(plan, die_label)
+        self.check_run_edges(plan, die_label)
+        await self.check_results(plan, die_label)
+        await self.check_stream_status(plan, die_label, rx=len(plan.words))
+
+
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamResetTest(ResetScenarios):
     """rst_n of each die during the other's top-up, with an access in the first cycle after
-    it, and an overrun from a schedule that runs too far ahead."""
+    it, rst_n of die 0 during its own top-up, and an overrun from a schedule that runs too
+    far ahead."""
 
     async def scenario(self):
         for run_die in (1, 0):
             await self.reset_during_topup(run_die)
+        await self.reset_during_own_topup()
         await self.overrun()
 
 
@@ -1104,11 +1304,96 @@ class StreamRawResetTest(ResetScenarios):
         await self.tap_reset_during_raw_unload()
 
 
+# First use of the FIFOs
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamFirstUseTest(ResetScenarios):
+    """The first words of both FIFOs after rst_n: a top-up run on die 0 whose tester sends a
+    word late, beside a re-run on die 1 whose raw words are the first that its transmit FIFO
+    holds."""
+
+    LATE_CYCLES = 32
+
+    async def scenario(self):
+        # Wait for INIT word 0 of the lead-in in the first runs after power-on
+        await self.first_use("INIT word 0", lambda init: 0)
+
+        # Wait for slice 0 of load 0 after rst_n of both dies
+        for die in (0, 1):
+            await self.pulse_reset(die)
+        await self.first_use("slice 0", lambda init: init)
+
+    async def first_use(self, name, late_word):
+        label = f"first use after rst_n, {name} late"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = [self.topup(run, 8, checkpoint=4)]
+        self.with_goldens(run, sessions)
+        rerun_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        rerun_sessions = self.rerun_sessions()
+        part = self.channels + 1
+        packet_cycles = shared_packet(self.channels, self.width)
+        configs = [receive_only(0, packet_cycles), transmit_only(part, packet_cycles)]
+        topup = self.plan(0, run, sessions, configs[0])
+        rerun = self.plan(1, rerun_run, rerun_sessions, configs[1])
+        monitors = await self.enable_stream(configs, packet_cycles)
+        await self.program(0, run, sessions)
+        await self.program(1, rerun_run, rerun_sessions)
+        await Combine(cocotb.start_soon(self.start(topup)), cocotb.start_soon(self.start(rerun)))
+
+        # Send the words before the late one on the schedule and the rest after a wait, with
+        # their take edges moved by about the wait
+        words = stream.topup_words(self.model, run, sessions)
+        late = late_word(self.model.init_eff(run, sessions[0]))
+        take = self.take_edges(topup)
+        field = stream.Field.of(topup.config, self.channels)
+        write_edge = self.env.write_edge(0, field, self.env.bus.format, topup.start_edge)
+        first = self.env.next_packet()
+        late_packet = next(packet for packet in range(first, first + 4096)
+                           if write_edge(packet) >= take[late] + self.LATE_CYCLES)
+        moved = take[:late] + [edge + self.LATE_CYCLES + 4 for edge in take[late:]]
+        packets = stream.tester_schedule(moved, write_edge, first, len(words),
+                                         held={late: late_packet})
+        self.env.bus.builder.put_schedule(field, packets, words)
+        topup.words, topup.packets = words, packets
+        written = write_edge(packets[late])
+        self.progress(f"{label}: word {late} written at S + {written}, taken at S + "
+                      f"{take[late]} on time")
+
+        await Combine(*[cocotb.start_soon(self.wait_idle(plan.die, self.run_cycles(
+            plan.run, plan.sessions, plan.config))) for plan in (topup, rerun)])
+        await Timer(64 * PERIOD_PS, unit="ps")
+
+        # The top-up run waits for the late word and then keeps its pin-mode pulses
+        die_label = f"{label}, die 0"
+        origin = self.check_pulses(topup, die_label)
+        first_pulse = topup.start_edge + stream.StreamRunTimeline(
+            run, sessions, self.params, topup.config).first_pulses()[0]
+        delay = origin - first_pulse if origin is not None else None
+        bound = written - take[late]
+        self.expect(delay is not None and bound - 1 <= delay <= bound + 5,
+                    f"{die_label}: the run moved {delay} cycles for a word written {bound} "
+                    f"cycles after its take edge")
+        self.progress(f"{die_label}: moved {delay} cycles for a word written {bound} late")
+        self.check_quiet_channels(topup, die_label)
+        await self.check_results(topup, die_label)
+        await self.check_stream_status(topup, die_label, rx=len(words), tx=0)
+
+        # Every out part before the first raw word is empty
+        die_label = f"{label}, die 1"
+        expected = self.check_raw(rerun, monitors[1], die_label)
+        self.check_run_edges(rerun, die_label)
+        await self.check_results(rerun, die_label)
+        await self.check_stream_status(rerun, die_label, rx=0, tx=len(expected))
+
+
 # Field positions
 
 
 class FieldScenarios(StreamTest):
     """Fields that span bus cycles and end at the last bit of the packet."""
+
+    FIELD_PATTERNS = 16
 
     async def longest_packet(self):
         """Raw unload from a field that ends at the last bit of a 256-cycle packet, with die 0
@@ -1140,29 +1425,30 @@ class FieldScenarios(StreamTest):
 
     async def spanning_topup(self):
         configs, packet_cycles = self.spanning_layout()
-        per_load = SHORT_INIT + self.params["MAX_CHAIN_LEN"]
-        patterns = stream.AHEAD_WORDS // per_load - 1
         probe = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                        init=SHORT_INIT, **FOUR_SLOTS)
-        config = configs[1]
-        divs = [div_sel for div_sel in (0, 1, 2) if config_check.bandwidth_ok(
-            Globals(div_sel=div_sel, timeout=1), probe, config, self.params)]
-        if not self.expect(patterns >= 1 and divs, f"no short top-up session fits this build "
-                           f"({patterns} patterns, DIV selects {divs})"):
+                        init=FIELD_INIT, **FOUR_SLOTS)
+        used = [config for config in configs if config is not None]
+        divs = [div_sel for div_sel in (0, 1, 2) if all(
+            config_check.bandwidth_ok(Globals(div_sel=div_sel, timeout=1), probe, config,
+                                      self.params)
+            and config_check.field_fits(config, self.params) for config in used)]
+        if not self.expect(divs, f"no DIV passes the bandwidth rule for {packet_cycles}-cycle "
+                           "packets on this build"):
             return
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=divs[0], timeout=0xFFFF)
-        offsets = [config.offset for config in configs if config is not None]
+        offsets = [config.offset for config in used]
         label = f"top-up with in parts at bits {offsets} of {packet_cycles} cycles, DIV {run.div}"
         plans = []
         for die, die_config in enumerate(configs):
             if die_config is None:
                 continue
             die_run = replace(run)
-            sessions = [self.topup(die_run, patterns, init=SHORT_INIT, checkpoint=1)]
+            sessions = [self.topup(die_run, self.FIELD_PATTERNS, init=FIELD_INIT, checkpoint=4)]
             self.with_goldens(die_run, sessions)
             plans.append(self.plan(die, die_run, sessions, die_config))
+        edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
-        await self.run_plans(plans, label, early=True)
+        await self.run_plans(plans, label, take_edges=edges)
         for plan in plans:
             die_label = f"{label}, die {plan.die}"
             self.expect(plan.result.error_code == 0, f"{die_label}: the model refuses the run "
