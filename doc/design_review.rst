@@ -183,3 +183,75 @@ over ordinary operation, limits and mode changes, and budgets.
        ``MEM_ADDR_WIDTH`` table.
      - ``PassLengthTest``, the pass length of the smallest memory alone and of a mixed
        set, compared with the model at each ``MBIST_PIPE`` of the builds.
+
+Packetized streaming scan
+=========================
+
+The streaming section of the plan was reviewed in one pass over ordinary operation,
+limits, errors and mode changes, and budgets, against the rest of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Reference configuration at ``DIV`` 2 with ``INIT_eff`` 8: the capture slots sit at
+       ``W0`` + 1 to ``W0`` + 4 and the INIT steps at ``W0`` - 2 to ``W0`` + 5. INIT word 4
+       is late at ``W0`` + 2 while an ABORT is pending. Ending every stream wait at once
+       stops the clocks, so the domains in slots 2 and 3 lose their pulses.
+     - high
+     - An abort ends a load wait or a raw-unload wait at once. An abort that meets an INIT
+       wait inside a capture window takes effect after the window's last capture slot
+       and ``SE_POST``.
+     - ``StreamInitAbortTest`` (ABORT key and timeout in an INIT wait on a capture slot,
+       every domain's pulses counted and the exit edge checked). ``StreamWaitAbortTest``
+       (load and raw-unload waits) is a known failure. ``stream_aborts`` in
+       ``dv/units/seq/test_seq_stream.py`` covers all three waits at the unit level.
+   * - Large build with 8 lanes at ``DIV`` 2: the 17-bit in part takes 3 bus cycles per
+       word against 2 ``clk`` cycles per shift, so a pattern takes about 3,084 cycles
+       instead of the 2,056 allowed and the overhead figure no longer holds.
+     - high
+     - Bandwidth rule in the specification, checked at START as code 24, so a run that
+       starts keeps the pin-mode pattern period. With 8 lanes a large and a small die
+       share a 3-cycle packet at ``DIV`` 4 and 8.
+     - ``StreamConfigTest`` refuses a 3-cycle packet at ``DIV`` 2 and an ``INIT`` above
+       16. ``stream_config_check`` in ``dv/units/seq/test_seq_stream.py`` checks codes 19
+       to 24 with random runs against the model. ``StreamTopUpTest`` checks the pulses
+       and run edges of two dies against the pin-mode timeline at every accepted
+       ``DIV`` on the small build (8 lanes) and the reference configuration (32 lanes).
+       The large build itself is not simulated in stream mode.
+   * - ``ssn_clk`` and ``clk`` asynchronous with 100 ppm between them: a fixed tester
+       schedule drifts by about 0.2 cycles per large-build pattern, so a long session
+       either overruns the receive FIFO or starves the block.
+     - high
+     - In stream mode ``ssn_clk`` has the frequency of ``clk`` from the same reference, at
+       any phase. The specification gives the tester's schedule from START and the 8
+       cycles of phase uncertainty that the receive FIFO absorbs on either side.
+     - ``StreamTopUpTest``, two dies whose ``clk`` runs at the ``ssn_clk`` frequency with
+       phases of 3.9 ns and 11.3 ns and 0.25 ns of jitter, 240 patterns on the full
+       schedule with no overrun and every edge on the pin-mode timeline.
+   * - Two dies on the bus: the downstream die's ``rst_n`` pulses while the upstream die
+       streams raw unload words. A node in reset drives every lane low, so those words
+       vanish. In the other order the downstream die waits forever with the timeout off.
+     - high
+     - The pass-through registers are plain data flops outside every reset, so a node in
+       reset, disabled or out of step still forwards every bus cycle. START refuses a
+       stream run with ``TIMEOUT`` zero (code 19).
+     - ``StreamResetTest`` (``rst_n`` of each die during the other's top-up) and
+       ``StreamRawResetTest`` (during the other's raw unload), the other die's signature
+       and raw words checked. ``StreamConfigTest`` refuses the timeout off.
+       ``node_reset_midstream`` in ``dv/units/ssn_node`` checks forwarding in reset.
+   * - A node enabled for receive only gets its transmit enable set for a re-run without
+       being re-enabled. START accepts, the node runs its old copy, the transmit FIFO
+       fills and the run hangs. An offset change while enabled writes another die's
+       bits, and words sent after an aborted run become the next run's INIT words.
+     - high
+     - Writes to ``STREAM_NODE`` are refused while the node is enabled. START empties the
+       receive FIFO and refuses a stream run while the overrun flag is set (code 20).
+     - ``StreamRegisterTest`` writes every ``STREAM_NODE`` field while the node is
+       enabled and checks the refusal and the unchanged value. ``StreamStaleWordsTest``
+       (a retry after an aborted run with stale words, and the refusal with the overrun
+       flag set) is a known failure. ``stream_config_check`` covers code 20.

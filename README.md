@@ -100,6 +100,52 @@ memory BIST do and do not show.
   file, which is also the source of a repair load. In a logic session every collar
   keeps its memory deselected and its read data at zero.
 
+## Streaming scan
+
+In stream mode a tester reaches the channels of every die in a package through one
+narrow bus instead of `chan_in` and `chan_out`. The bus (`ssn_data_in` and
+`ssn_data_out`, `SSN_WIDTH` lanes, 8 in both builds) runs through one `bdf_ssn_node` per
+die in series, clocked by `ssn_clk` at 64 MHz from the same reference as `clk`. It carries
+back-to-back packets of `PACKET_CYCLES` bus cycles, and each die owns a field of every
+packet at its `FIELD_OFFSET`: an in part with a valid bit and one channel word for the
+receive FIFO, and an out part that returns one raw unload word from the transmit FIFO.
+Top-up and diagnostic re-run sessions use the bus, while BIST and memory sessions run as
+before. A run that the configuration check accepts keeps the pin-mode pattern period and
+every capture edge. Pin mode is the reset value, and `ssn_clk` may stay stopped while you
+use it.
+
+| Register | Address | Contents |
+| --- | --- | --- |
+| `STREAM_CTRL` | 0x7000 | channel source (pins or stream), node enable |
+| `STREAM_NODE` | 0x7004 | receive and transmit enables, `PACKET_CYCLES` - 1, `FIELD_OFFSET`, writable only while the node is disabled |
+| `STREAM_STATUS` | 0x7008 | overrun, in step, node enabled on the `ssn_clk` side |
+| `STREAM_RX_COUNT` | 0x700C | words taken from the receive FIFO since START |
+| `STREAM_TX_COUNT` | 0x7010 | words put into the transmit FIFO since START |
+
+START refuses a top-up session whose words do not fit the bus by the bandwidth rule of
+the specification. The table gives the smallest `PACKET_CYCLES` that holds the in parts
+at 8 lanes, with one die on the bus and with a large and a small die sharing it (17 and
+3 bits), and whether the rule then accepts a top-up session. The figures were worked out
+by hand from the rule, with the default `INIT`, `SE_PRE` and `SE_POST` at their reset
+value of 1 and one capture slot, and not from a simulation. The verdicts do not change
+with more capture slots.
+
+| Build | Dies on the bus | `DIV` | `INIT_eff` | Smallest `PACKET_CYCLES` | Accepted |
+| --- | --- | --- | --- | --- | --- |
+| large | one | 2 | 4 | 3 | no, `PACKET_CYCLES` above `DIV` |
+| large | one | 4 | 4 | 3 | yes |
+| large | one | 8 | 4 | 3 | yes |
+| small | one | 2 | 8 | 1 | yes |
+| small | one | 4 | 16 | 1 | yes |
+| small | one | 8 | 16 | 1 | yes |
+| large and small | two | 2 | 4 and 8 | 3 | no, for both dies |
+| large and small | two | 4 | 4 and 16 | 3 | yes |
+| large and small | two | 8 | 4 and 16 | 3 | yes |
+
+At `DIV` 2 a large die is accepted with `PACKET_CYCLES` 2 (at least 9 lanes) only when
+its capture window is at least 12 cycles long, and otherwise needs `PACKET_CYCLES` 1
+(at least 17 lanes).
+
 ## Using it
 
 The interface specification (`doc/interface.rst`) defines every port, register, the
