@@ -120,19 +120,38 @@ set_output_delay -clock tck -max [expr {0.30 * $tck_period}] [get_ports {tdo tdo
 set_output_delay -clock tck -min 0.0 [get_ports {tdo tdo_en}]
 
 # Streaming scan bus
-# The inputs are timed against the rising edge of ssn_clk with the budget of the hop from
-# the previous die: valid from 1.0 ns after the edge until 2.0 ns before the next one.
-# The outputs leave from falling-edge flops, so they are timed against the falling edge:
-# 3.0 ns after it at most for the next die, and never before it for its hold margin.
+# A hop between adjacent dies launches at the falling edge of the upstream ssn_clk and
+# captures at the next rising edge downstream. The hop budget puts the upstream data at
+# this die's port between 5.8 ns and 13.6 ns after its rising edge, inside the port
+# window that the specification asks for (valid from 1.0 ns after the edge until 2.0 ns
+# before the next one). The port window is the stricter of the two for the block, so
+# the inputs are timed against it, and the check below stops if a budget change breaks
+# that.
+set ssn_skew 2.0
+set ssn_fall_to_out_max 3.0
+set ssn_fall_to_out_min 0.0
+set ssn_wire_max 0.8
+set ssn_wire_min 0.0
 set ssn_in_setup 2.0
 set ssn_in_hold 1.0
-set ssn_out_max 3.0
-set ssn_out_min 0.0
-set_input_delay -clock ssn_clk -max [expr {$ssn_period - $ssn_in_setup}] [get_ports {ssn_data_in[*]}]
-set_input_delay -clock ssn_clk -min $ssn_in_hold [get_ports {ssn_data_in[*]}]
-set_output_delay -clock ssn_clk -clock_fall -max [expr {$ssn_period - $ssn_out_max}] \
-  [get_ports {ssn_data_out[*]}]
-set_output_delay -clock ssn_clk -clock_fall -min [expr {-$ssn_out_min}] [get_ports {ssn_data_out[*]}]
+set ssn_hop_max [expr {$ssn_period / 2.0 + $ssn_skew + $ssn_fall_to_out_max + $ssn_wire_max}]
+set ssn_hop_min [expr {$ssn_period / 2.0 - $ssn_skew + $ssn_fall_to_out_min + $ssn_wire_min}]
+set ssn_in_max [expr {$ssn_period - $ssn_in_setup}]
+set ssn_in_min $ssn_in_hold
+if { $ssn_hop_max > $ssn_in_max || $ssn_hop_min < $ssn_in_min } {
+  error "stream hop budget ($ssn_hop_min to $ssn_hop_max ns) leaves the port window\
+    ($ssn_in_min to $ssn_in_max ns)"
+}
+set_input_delay -clock ssn_clk -max $ssn_in_max [get_ports {ssn_data_in[*]}]
+set_input_delay -clock ssn_clk -min $ssn_in_min [get_ports {ssn_data_in[*]}]
+
+# Time the outputs against the falling edge that launches them
+# The next die needs them at most 3.0 ns after that edge, and they must not change before
+# it, which keeps the half period of hold margin of the falling-edge stage.
+set ssn_out_max [expr {$ssn_period - $ssn_fall_to_out_max}]
+set ssn_out_min [expr {-$ssn_fall_to_out_min}]
+set_output_delay -clock ssn_clk -clock_fall -max $ssn_out_max [get_ports {ssn_data_out[*]}]
+set_output_delay -clock ssn_clk -clock_fall -min $ssn_out_min [get_ports {ssn_data_out[*]}]
 
 # The last rising-edge pass-through flop drives the falling-edge output flop directly,
 # which gives the path half an ssn_clk period (7.8 ns), so it carries no exception. The

@@ -147,6 +147,14 @@ foreach {check delay corner} $checks {
   }
 }
 
+# Report the stream ports on their own
+foreach {check delay corner} $checks {
+  report_checks -from [get_ports {ssn_data_in[*]}] -path_delay $delay -corner $corner \
+    -digits 3 > $timing_dir/${check}_ssn_data_in_${corner}.rpt
+  report_checks -to [get_ports {ssn_data_out[*]}] -path_delay $delay -corner $corner \
+    -digits 3 > $timing_dir/${check}_ssn_data_out_${corner}.rpt
+}
+
 # Find the worst path inside the block, away from the port budgets
 puts $summary "SECTION setup_internal clk slow"
 set paths [find_timing_paths -from [all_registers -clock clk -edge_triggered] \
