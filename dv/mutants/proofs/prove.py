@@ -22,6 +22,7 @@ UNITS = (
     "bdf_tap", "bdf_ijtag", "bdf_jtag_bridge", "bdf_apb_slave", "bdf_regfile", "bdf_seq",
     "bdf_shift_ctrl", "bdf_occ", "bdf_tp_ctrl", "bdf_prpg", "bdf_phase_shifter", "bdf_scan_in",
     "bdf_xmask", "bdf_compactor", "bdf_misr", "bdf_diag", "bdf_bypass", "bdf_mbist_ctrl",
+    "bdf_ssn",
 )
 
 # The golden RAM is not reset. Cutting it out makes its read data one input shared by both
@@ -53,6 +54,7 @@ class Proof:
     nomatch: tuple
     expect: str = "equivalent"
     cut: tuple = ()
+    options: tuple = ()
 
 
 # The register file rows need only its golden port
@@ -64,7 +66,9 @@ REGFILE_TABLES = ("bdf_regfile_sessions", "bdf_regfile_tables", "bdf_regfile_res
 # nomatch names the flattened nets that the fault changes. They are left out of the
 # matching, so the proof only asks that they never reach a port. M06 is a killed row and
 # checks that the flow finds a real difference. M14 survives without being equivalent,
-# and its entry shows the difference.
+# and its entry shows the difference. The stream rows keep bdf_ssn with both clocks free
+# (multiclock), because the node has falling-edge flops on ssn_clk, and killed M42 shows
+# that this setting still finds a difference.
 PROOFS = {
     "M01": Proof(("bdf_seq",), ("u_seq.timeout_units_q",)),
     "M06": Proof(("bdf_seq",), ("u_seq.tp_load_q",), expect="differs"),
@@ -78,6 +82,10 @@ PROOFS = {
                  ("u_diag.diag_golden_q",), cut=REGFILE_TABLES),
     "M21": Proof(("bdf_regfile",), ("u_regfile.u_golden.placed_data",), cut=REGFILE_TABLES),
     "M30": Proof(("bdf_shift_ctrl", "bdf_diag"), ("u_diag.diag_golden_q",)),
+    "M42": Proof(("bdf_ssn",), ("u_ssn.u_node.node_packet_end",), expect="differs",
+                 options=("multiclock on",)),
+    "M45": Proof(("bdf_ssn",), ("u_ssn.u_node.node_out_part_q", "u_ssn.u_node.out_part",
+                                "u_ssn.u_node.out_bits"), options=("multiclock on",)),
 }
 
 
@@ -111,7 +119,9 @@ def read_script(side, proof):
     blackboxes = " ".join(f"--blackboxed-module {unit}" for unit in cut)
 
     # Tie undriven bits low in both copies, so they never differ by themselves. Three
-    # cycles of reset give the initial state, and rst_n is free from then on.
+    # cycles of reset give the initial state, and rst_n is free from then on. The stream
+    # pass-through flops have no reset, so they start at zero in both copies, because
+    # free initial values would differ between the copies at ssn_data_out.
     return f"""
 read_slang --top {TOP} --ignore-assertions {blackboxes} -f {side}/{FILELIST}
 hierarchy -top {TOP}
@@ -120,12 +130,14 @@ expose -evert {TOP}/t:bdf_*
 opt_clean
 setundef -undriven -zero
 sim -clock clk -resetn rst_n -rstlen 3 -n 3 -w {TOP}
+setundef -zero -init
 """
 
 
 def eqy_config(folder, proof):
     nomatch = "\n".join(f"gold-nomatch {net}\ngate-nomatch {net}" for net in proof.nomatch)
-    strategy = "\n".join(STRATEGIES[proof.expect])
+    options = tuple(f"option {line}" for line in proof.options)
+    strategy = "\n".join(STRATEGIES[proof.expect] + options)
 
     # One partition holds both copies, so an unmatched register sits with every reader
     return f"""[gold]
