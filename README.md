@@ -111,8 +111,8 @@ packet at its `FIELD_OFFSET`: an in part with a valid bit and one channel word f
 receive FIFO, and an out part that returns one raw unload word from the transmit FIFO.
 Top-up and diagnostic re-run sessions use the bus, while BIST and memory sessions run as
 before. A run that the configuration check accepts keeps the pin-mode pattern period and
-every capture edge. Pin mode is the reset value, and `ssn_clk` may stay stopped while you
-use it.
+every capture edge. Pin mode is the reset value, and `ssn_clk` may stay stopped in pin
+mode.
 
 | Register | Address | Contents |
 | --- | --- | --- |
@@ -125,10 +125,10 @@ use it.
 START refuses a top-up session whose words do not fit the bus by the bandwidth rule of
 the specification. The table gives the smallest `PACKET_CYCLES` that holds the in parts
 at 8 lanes, with one die on the bus and with a large and a small die sharing it (17 and
-3 bits), and whether the rule then accepts a top-up session. The figures were worked out
-by hand from the rule, with the default `INIT`, `SE_PRE` and `SE_POST` at their reset
-value of 1 and one capture slot, and not from a simulation. The verdicts do not change
-with more capture slots.
+3 bits), and whether the rule then accepts a top-up session. The figures were computed
+from the formula of the rule, not from a simulation, with the default `INIT`, `SE_PRE` and
+`SE_POST` at their reset value of 1 and one capture slot. The verdicts do not change with
+more capture slots.
 
 | Build | Dies on the bus | `DIV` | `INIT_eff` | Smallest `PACKET_CYCLES` | Accepted |
 | --- | --- | --- | --- | --- | --- |
