@@ -206,10 +206,13 @@ limits, errors and mode changes, and budgets, against the rest of the plan.
      - An abort ends a load wait or a raw-unload wait at once. An abort that meets an INIT
        wait inside a capture window takes effect after the window's last capture slot
        and ``SE_POST``.
-     - ``StreamInitAbortTest`` (ABORT key and timeout in an INIT wait on a capture slot,
-       every domain's pulses counted and the exit edge checked). ``StreamWaitAbortTest``
-       (load and raw-unload waits) is a known failure. ``stream_aborts`` in
-       ``dv/units/seq/test_seq_stream.py`` covers all three waits at the unit level.
+     - ``stream_aborts`` in ``dv/units/seq/test_seq_stream.py`` aborts in all three
+       waits, including an INIT wait with capture slots still to come, and hits
+       ``cover_abort_init_wait_in_capture``. At the top level ``StreamInitAbortTest``
+       counts every domain's pulses and checks the exit edge, but its ABORT key becomes
+       pending at the last capture slot and its timeout after the window, so it does not
+       reach that case. ``StreamWaitAbortTest`` (load and raw-unload waits) is a known
+       failure.
    * - Large build with 8 lanes at ``DIV`` 2: the 17-bit in part takes 3 bus cycles per
        word against 2 ``clk`` cycles per shift, so a pattern takes about 3,084 cycles
        instead of the 2,056 allowed and the overhead figure no longer holds.
