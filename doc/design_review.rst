@@ -235,7 +235,7 @@ limits, errors and mode changes, and budgets, against the rest of the plan.
        cycles of phase uncertainty that the receive FIFO absorbs on either side.
      - ``StreamTopUpTest``, two dies whose ``clk`` runs at the ``ssn_clk`` frequency with
        phases of 3.9 ns and 11.3 ns and 0.25 ns of jitter, 240 patterns on the full
-       schedule with no overrun and every edge on the pin-mode timeline.
+       schedule with no overrun and every ``cut_clk`` pulse on the pin-mode timeline.
    * - Two dies on the bus: the downstream die's ``rst_n`` pulses while the upstream die
        streams raw unload words. A node in reset drives every lane low, so those words
        vanish. In the other order the downstream die waits forever with the timeout off.
