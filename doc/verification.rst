@@ -254,8 +254,89 @@ between them they reach both ends of every memory parameter range.
    * - ``LockedWriteTest``, ``MemoryLockTest``, ``TapWindowTest``, ``MemoryTapTest``
      - writes refused by the lock during a memory session; memory sessions programmed and
        started over the TAP, windows read through SIB 7
+   * - ``LargeRepairTest``
+     - the large build's memory table: a repair load of all 16 memories, then a test with
+       repair and a test without repair of memories 1 to 3 and 5 to 15, with every window,
+       status, record and collar repair output, the applied repair after each session and
+       the length of every pass
    * - ``MemorySmokeTest``
      - a test with repair on every memory of the sweep builds
+
+``LargeRepairTest`` is the ``large_repair`` group of ``dv/top/test_mbist.py`` and runs in
+``make test``. It runs on the model of the ``rerun_large`` build, which
+``dv/top/test_rerun.py`` compiles anyway. That build has the large build's memory table,
+eight domains and ``MBIST_PIPE`` 2, and differs from ``large`` only in its CUT (64 chains
+of 48 cells with one stuck cell), which a memory session does not use. The ``large`` build
+itself would add a compile of its 524,288 scan cells and clock all of them in every cycle
+of the passes. Memories 0 and 4 (14 address bits) are left out of the tested set, because
+either would double every pass, so they take part in the repair load only. Memory 12 of
+domain 4 then sets ``D`` to 8,192, and a MATS+ pass on one background is 40,960 cycles.
+The repair words of the load include fields that the collars must drop: a row and a column
+for memories 0 and 15, which have no spares, and a row number wider than the 12 row bits
+of memory 12. The test with repair uses the solid background and the test without repair the
+checkerboard. Each fault map below was built for a known status and applied repair under
+the allocation rule. The test checks the model against both, and the design against the
+model in every window, record and repair output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Spare rows, columns
+     - Faults
+     - Status after the test with repair, without repair
+   * - 3
+     - 3, 0
+     - a cell in the loaded row 0x80, a cell in row 0x10
+     - 2, 1
+   * - 9
+     - 4, 0
+     - cells in rows 3, 511 and 200
+     - 2, 1
+   * - 12
+     - 2, 0
+     - row 0x800 stuck, a cell in the loaded row 5 (loaded as 0xF005)
+     - 2, 1
+   * - 5
+     - 0, 2
+     - cells in bits 2 and 17
+     - 2, 1
+   * - 10
+     - 0, 1
+     - bit 20 stuck at mux position 1
+     - 2, 1
+   * - 7
+     - 2, 1
+     - a rising transition in row 17
+     - 2, 1
+   * - 8
+     - 3, 2
+     - a cell in the loaded row 0x40, bit 7 stuck at mux position 2, row 300 stuck, a
+       cell in row 9
+     - 2, 1
+   * - 11
+     - 1, 2
+     - three failing bits in one word of row 1, a cell in row 3
+     - 2, 1
+   * - 13
+     - 3, 1
+     - rows 10, 20 and 30 stuck, cells in rows 50 and 60
+     - 3, 5
+   * - 14
+     - 4, 2
+     - a cell in row 1, a cell in spare row 0
+     - 4, 5
+   * - 15
+     - 0, 0
+     - one cell
+     - 3, 5
+   * - 1, 2, 6
+     - 1, 1 / 2, 2 / 1, 0
+     - none, with a loaded repair
+     - 1, 1
+
+After the sessions memories 9, 5 and 8 are written and read back through their
+functional ports in mission mode.
 
 ``dv/units/mbist_collar`` runs random fault maps through the collar at five spare mixes
 and every ``COL_MUX`` and read latency, with the allocation taken from

@@ -158,35 +158,6 @@ class MemoryAbortBase(MbistTest):
                 return name
         return "elsewhere"
 
-    # Collar repair outputs
-
-    def repair_outputs(self, index):
-        """Rows and columns that the collar's repair outputs replace, and stray enables."""
-        node = cocotb.top.g_mem[index]
-        memory = self.memories[index]
-        row_en = read_value(node.mem_row_repair_en)
-        row_addr = read_value(node.mem_row_repair_addr)
-        col_en = read_value(node.mem_col_repair_en)
-        col_bit = read_value(node.mem_col_repair_bit)
-        row_mask = (1 << memory.row_width) - 1
-        rows = [(row_addr >> (memory.row_width * i)) & row_mask if (row_en >> i) & 1 else None
-                for i in range(memory.spare_rows)]
-        cols = [(col_bit >> (7 * j)) & 0x7F if (col_en >> j) & 1 else None
-                for j in range(memory.spare_cols)]
-        stray = (row_en >> memory.spare_rows, col_en >> memory.spare_cols)
-        return rows, cols, stray
-
-    def check_repair_outputs(self, label):
-        """Compare every collar's repair outputs with the model's applied register."""
-        for index in range(self.num_mems):
-            rows, cols, stray = self.repair_outputs(index)
-            applied = self.mbist.applied(index)
-            self.expect(rows == list(applied.rows) and cols == list(applied.cols)
-                        and stray == (0, 0),
-                        f"{label}: collar {index} replaces rows {rows} and columns {cols} "
-                        f"(stray enables {stray}), the model applies rows {applied.rows} and "
-                        f"columns {applied.cols}")
-
     # Session end after an abort
 
     def check_abort_end(self, label, session, origin, stop_edge):

@@ -303,6 +303,35 @@ class MbistTest(BdfTest):
                     f"{cut_se.after_edge(end + 2):#x} after edge {end + 2}, expected it to rise "
                     f"at {end + 2}")
 
+    # Collar repair outputs
+
+    def repair_outputs(self, index):
+        """Rows and columns that the collar's repair outputs replace, and stray enables."""
+        node = cocotb.top.g_mem[index]
+        memory = self.memories[index]
+        row_en = read_value(node.mem_row_repair_en)
+        row_addr = read_value(node.mem_row_repair_addr)
+        col_en = read_value(node.mem_col_repair_en)
+        col_bit = read_value(node.mem_col_repair_bit)
+        row_mask = (1 << memory.row_width) - 1
+        rows = [(row_addr >> (memory.row_width * i)) & row_mask if (row_en >> i) & 1 else None
+                for i in range(memory.spare_rows)]
+        cols = [(col_bit >> (7 * j)) & 0x7F if (col_en >> j) & 1 else None
+                for j in range(memory.spare_cols)]
+        stray = (row_en >> memory.spare_rows, col_en >> memory.spare_cols)
+        return rows, cols, stray
+
+    def check_repair_outputs(self, label):
+        """Compare every collar's repair outputs with the model's applied register."""
+        for index in range(self.num_mems):
+            rows, cols, stray = self.repair_outputs(index)
+            applied = self.mbist.applied(index)
+            self.expect(rows == list(applied.rows) and cols == list(applied.cols)
+                        and stray == (0, 0),
+                        f"{label}: collar {index} replaces rows {rows} and columns {cols} "
+                        f"(stray enables {stray}), the model applies rows {applied.rows} and "
+                        f"columns {applied.cols}")
+
     # Mission mode
 
     async def mission_check(self, index, addresses, label, expect_clean=False):
@@ -933,3 +962,213 @@ class MemorySmokeTest(MbistTest):
             self.progress(f"memories {deep} take part in the repair load only")
         for index in shallow[:2]:
             await self.mission_check(index, self.mission_addresses(index, 6), "mission")
+
+
+# Large build
+
+
+# Leave out memories 0 and 4, the two of 14 address bits, because either would double every
+# pass. Memory 12 in domain 4 then sets D = 2^13, the least that reaches all eight domains.
+LARGE_DEEP = (0, 4)
+
+# Memory table of the large build, as (address bits, domain, spare rows, spare columns)
+LARGE_SHAPE = [(14, 0, 0, 0), (12, 1, 1, 1), (10, 2, 2, 2), (8, 3, 3, 0), (14, 4, 4, 1),
+               (12, 5, 0, 2), (10, 6, 1, 0), (8, 7, 2, 1), (11, 0, 3, 2), (9, 1, 4, 0),
+               (7, 2, 0, 1), (5, 3, 1, 2), (13, 4, 2, 0), (6, 5, 3, 1), (4, 6, 4, 2),
+               (12, 7, 0, 0)]
+
+
+def clipped_repair(memory, rows, cols):
+    """Repair that a collar keeps of a loaded word: its own spares, row and bit widths."""
+    row_mask = (1 << memory.row_width) - 1
+    bit_mask = (1 << max(1, (memory.data_width - 1).bit_length())) - 1
+    rows = list(rows) + [None] * 4
+    cols = list(cols) + [None] * 2
+    return (
+        [None if row is None else row & row_mask for row in rows[:memory.spare_rows]],
+        [None if col is None else col & bit_mask for col in cols[:memory.spare_cols]],
+    )
+
+
+@pyuvm.test(timeout_time=MEMORY_TIMEOUT_MS, timeout_unit="ms")
+class LargeRepairTest(MbistTest):
+    """Large build: a repair load of all 16 memories, then a test with repair and a test
+    without repair of memories 1 to 3 and 5 to 15 under MATS+, which take at least one
+    memory in each of the 8 domains. Faults sit in memories with spare rows only (3, 9,
+    12), spare columns only (5, 10), both (7, 8, 11, 13, 14) and none (15). Memories 0 and
+    4 (14 address bits) take part in the repair load only."""
+
+    # Repair words written into the windows before the load, as (rows, columns). Memories 0
+    # and 15 have no spares and memory 12 has 12 row bits, so the collars drop part of them.
+    LOADS = {
+        0: ([0x1234], [5]),
+        1: ([None], [31]),
+        2: ([None, 0x1F0], [None, 3]),
+        3: ([0x80], []),
+        4: ([0x123, None, 0xABC, None], [100]),
+        6: ([0x3FF], []),
+        8: ([0x40], []),
+        12: ([None, 0xF005], []),
+        15: ([0x2A], [1]),
+    }
+
+    def faults(self):
+        """Faults of each memory, with the status and the applied repair (rows, columns)
+        that the allocation rule gives after the test with repair."""
+        m = self.memories
+        return {
+            # Spare rows only
+            3: ([stuck(0x80, 4, 1), stuck(0x10, 6, 1)], 2, ([0x80, 0x10, None], [])),
+            9: ([stuck(3, 1, 1), stuck(200, 2, 0), stuck(m[9].rows - 1, 3, 1)], 2,
+                ([3, m[9].rows - 1, 200, None], [])),
+            12: ([Fault("stuck_row", row=0x800, value=1), stuck(0x005, column_of(m[12], 7), 1)],
+                 2, ([0x800, 0x005], [])),
+
+            # Spare columns only
+            5: ([stuck(7, column_of(m[5], 2, 3), 1), stuck(300, column_of(m[5], 17, 6), 0)], 2,
+                ([], [2, 17])),
+            10: ([Fault("stuck_column", column=column_of(m[10], 20, 1), value=1)], 2,
+                 ([], [20])),
+
+            # Both, a rising transition taking a row at the end of the pass
+            7: ([Fault("transition_up", cell=(17, column_of(m[7], 5, 1)))], 2,
+                ([17, None], [None])),
+
+            # Both, beside the loaded row: a column taken on the third row that fails in
+            # bit 7, a stuck row, and a cell left pending until the end of the pass
+            8: ([stuck(0x40, column_of(m[8], 11, 2), 0),
+                 Fault("stuck_column", column=column_of(m[8], 7, 2), value=1),
+                 Fault("stuck_row", row=300, value=0), stuck(9, column_of(m[8], 1), 1)], 2,
+                ([0x40, 300, 9], [7, None])),
+
+            # Both, three failing bits in one word take the row and a fourth cell a column
+            11: ([stuck(1, column_of(m[11], 0, 5), 1), stuck(1, column_of(m[11], 5, 5), 1),
+                  stuck(1, column_of(m[11], 9, 5), 1), stuck(3, column_of(m[11], 12, 2), 0)],
+                 2, ([1], [12, None])),
+
+            # Both, spares exhausted
+            13: ([Fault("stuck_row", row=10, value=1), Fault("stuck_row", row=20, value=1),
+                  Fault("stuck_row", row=30, value=1), stuck(50, 1, 1), stuck(60, 3, 1)], 3,
+                 ([10, 20, 30], [1])),
+
+            # Both, the spare row that the repair takes has a stuck cell of its own
+            14: ([stuck(1, column_of(m[14], 1, 1), 1), stuck(m[14].rows, column_of(m[14], 6), 1)],
+                 4, ([1, None, None, None], [None, None])),
+
+            # None, one stuck cell overflows at once
+            15: ([stuck(100, column_of(m[15], 50, 3), 1)], 3, ([], [])),
+        }
+
+    def check_build(self):
+        m = self.memories
+        shape = [(x.addr_width, x.domain, x.spare_rows, x.spare_cols) for x in m]
+        sizes = {name: self.params[name] for name in ("NUM_MEMS", "NUM_DOMAINS",
+                                                       "MBIST_ADDR_WIDTH", "MBIST_PIPE")}
+        return self.expect(shape == LARGE_SHAPE and sizes == dict(
+            NUM_MEMS=16, NUM_DOMAINS=8, MBIST_ADDR_WIDTH=14, MBIST_PIPE=2),
+            f"the build has memories {shape} and {sizes}, not the large build's")
+
+    def check_applied(self, label, expected):
+        """Compare the model's applied repair with the repair that the case was built for."""
+        for index, (rows, cols) in expected.items():
+            applied = self.mbist.applied(index)
+            self.expect(applied.rows == rows and applied.cols == cols,
+                        f"{label}: the model applies rows {applied.rows} and columns "
+                        f"{applied.cols} to memory {index}, the case needs {rows} and {cols}")
+
+    def check_statuses(self, label, expected):
+        statuses = [self.status(index) for index in range(self.num_mems)]
+        self.expect(statuses == expected, f"{label}: the model's statuses are {statuses}, the "
+                    f"cases need {expected}")
+        self.progress(f"{label}: statuses {statuses}")
+
+    def check_pass_lengths(self, label, session, start_edge):
+        """Each pass runs B * K * D reads and writes without a gap, D from the address
+        widths of the set."""
+        widths = [m.addr_width for i, m in enumerate(self.memories) if (session.mem_set >> i) & 1]
+        depth = 1 << max(widths)
+        backgrounds = bin(session.backgrounds).count("1")
+        k = ops_per_address(session.algorithm)
+        expected = backgrounds * k * depth
+        timing = self.mbist.timing(session)
+        self.expect(timing.pass_length == expected and timing.depth == depth,
+                    f"{label}: the model gives a pass of {timing.pass_length} cycles at depth "
+                    f"{timing.depth}, B * K * D is {expected} at depth {depth}")
+        ops = [op for op in self.bus.since(start_edge) if op.op in (READ, WRITE)]
+        passes = (0, 1) if session.mbist_mode == REPAIR else (0,)
+        for pass_kind in passes:
+            name = ("test", "verify")[pass_kind]
+            mine = [op for op in ops if op.pass_ == pass_kind]
+            length = mine[-1].edge - mine[0].edge + 1 if mine else 0
+            self.expect(length == expected and len(mine) == expected,
+                        f"{label}, {name} pass: {length} cycles with {len(mine)} reads and "
+                        f"writes, B * K * D is {expected}")
+            self.progress(f"{label}, {name} pass: {length} cycles, MBIST_PIPE "
+                          f"{self.params['MBIST_PIPE']}, B {backgrounds} K {k} D {depth}")
+        passes_seen = {op.pass_ for op in ops}
+        self.expect(passes_seen == set(passes), f"{label}: reads and writes of passes "
+                    f"{sorted(passes_seen)} on the bus")
+
+    async def clear_sticky(self):
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.mirror.sticky = 0
+
+    async def memory_scenario(self):
+        if not self.check_build():
+            return
+        n = self.num_mems
+        m = self.memories
+        mem_set = sum(1 << i for i in range(n) if i not in LARGE_DEEP)
+        domains = {m[i].domain for i in range(n) if (mem_set >> i) & 1}
+        self.expect(domains == set(range(8)), f"the set {mem_set:#x} reaches domains "
+                    f"{sorted(domains)} only")
+        run = Globals(sessions=1, irq_en=regs.STICKY_MASK)
+
+        # Load every memory from its window
+        loaded = {}
+        for index in range(n):
+            rows, cols = self.LOADS.get(index, ([], []))
+            await self.write_repair_words(index, RepairWord(rows, cols).words())
+            loaded[index] = clipped_repair(m[index], rows, cols)
+        await self.memory_run(run, [self.mem_session(LOAD, self.all_memories())], "repair load")
+        self.check_applied("repair load", loaded)
+        self.check_repair_outputs("after the repair load")
+        self.check_statuses("repair load", [0] * n)
+        await self.clear_sticky()
+
+        # Test with repair
+        cases = self.faults()
+        for index, (faults, _, _) in cases.items():
+            await self.plant(index, faults)
+        session = self.mem_session(REPAIR, mem_set, MATS_PLUS, SOLID)
+        start = current_cycle()
+        result = await self.memory_run(run, [session], "test with repair")
+        self.check_pass_lengths("test with repair", session, start)
+        repaired = {**loaded, **{index: case[2] for index, case in cases.items()}}
+        self.check_applied("test with repair", repaired)
+        self.check_repair_outputs("after the test with repair")
+        self.check_statuses("test with repair", [
+            cases[i][1] if i in cases else 0 if i in LARGE_DEEP else 1 for i in range(n)])
+        record = result.records[0]
+        self.expect(record.fail and record.repaired,
+                    "the model's record of the test with repair lacks bit 1 or bit 3")
+        await self.clear_sticky()
+
+        # Test without repair on the checkerboard, every fault still planted
+        session = self.mem_session(TEST, mem_set, MATS_PLUS, 0b0010)
+        start = current_cycle()
+        result = await self.memory_run(run, [session], "test without repair")
+        self.check_pass_lengths("test without repair", session, start)
+        self.check_applied("test without repair", repaired)
+        self.check_repair_outputs("after the test without repair")
+        self.check_statuses("test without repair", [
+            0 if i in LARGE_DEEP else 5 if i in cases and cases[i][1] != 2 else 1
+            for i in range(n)])
+        record = result.records[0]
+        self.expect(record.fail and not record.repaired,
+                    "the model's record of the test without repair is not failed only")
+
+        # Read the repaired memories back in mission mode
+        for index in (9, 5, 8):
+            await self.mission_check(index, self.mission_addresses(index, 6), "mission",
+                                     expect_clean=True)

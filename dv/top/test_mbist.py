@@ -7,8 +7,11 @@ from dv.top.groups import check_group, group_params
 TEST_MODULE = "dv.top.mbist_tests"
 
 # Tests of one build share its Verilator model and run one after another in one
-# simulation. Every group starts from a cold reset.
+# simulation. Every group starts from a cold reset. The large memory table's group comes
+# first, because it is the longest. It runs on the rerun_large build, which has the large
+# build's memories, so it shares the model of the rerun_large group of test_rerun.py.
 GROUPS = {
+    "large_repair": ("rerun_large", ["LargeRepairTest"]),
     "small_key_on": ("small", ["KeyOnRunTest"]),
     "small_repair": ("small", ["RepairCasesTest", "ReviewMapTest"]),
     "small_repair_load": ("small", ["RepairLoadTest", "RepairKeptTest"]),
