@@ -263,20 +263,22 @@ between them they reach both ends of every memory parameter range.
      - a test with repair on every memory of the sweep builds
 
 ``LargeRepairTest`` is the ``large_repair`` group of ``dv/top/test_mbist.py`` and runs in
-``make test``. It runs on the model of the ``rerun_large`` build, which
-``dv/top/test_rerun.py`` compiles anyway. That build has the large build's memory table,
-eight domains and ``MBIST_PIPE`` 2, and differs from ``large`` only in its CUT (64 chains
-of 48 cells with one stuck cell), which a memory session does not use. The ``large`` build
-itself would add a compile of its 524,288 scan cells and clock all of them in every cycle
-of the passes. Memories 0 and 4 (14 address bits) are left out of the tested set, because
-either would double every pass, so they take part in the repair load only. Memory 12 of
-domain 4 then sets ``D`` to 8,192, and a MATS+ pass on one background is 40,960 cycles.
-The repair words of the load include fields that the collars must drop: a row and a column
-for memories 0 and 15, which have no spares, and a row number wider than the 12 row bits
-of memory 12. The test with repair uses the solid background and the test without repair the
-checkerboard. Each fault map below was built for a known status and applied repair under
-the allocation rule. The test checks the model against both, and the design against the
-model in every window, record and repair output.
+``make test``. You can run it alone with ``pytest dv/top/test_mbist.py -k large_repair``.
+It runs on the model of the ``rerun_large`` build, which ``dv/top/test_rerun.py`` compiles
+anyway. That build has the large build's memory table, eight domains and ``MBIST_PIPE`` 2,
+and differs from ``large`` only in its CUT (64 chains of 48 cells with one stuck cell),
+which a memory session does not use. The ``large`` build itself would add a compile of its
+524,288 scan cells and clock all of them in every cycle of the passes. Memories 0 and 4
+(14 address bits) are left out of the tested set, because either would double every pass,
+so they take part in the repair load only. Memory 12 of domain 4 then sets ``D`` to 8,192,
+and a MATS+ pass on one background is 40,960 cycles. Bit 13 of ``mbist_cmd_addr``
+therefore stays zero in every pass of the group. The repair words of the load include
+fields that the collars must drop: a row and a column for memories 0 and 15, which have no
+spares, and a row number wider than the 12 row bits of memory 12. The test with repair
+uses the solid background and the test without repair the checkerboard. Each fault map
+below was built for a known status and applied repair under the allocation rule. The test
+checks the model against both, and the design against the model in every window, record
+and repair output.
 
 .. list-table::
    :header-rows: 1
