@@ -636,9 +636,9 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - 62.9% (385 of 612)
      - none
    * - ``rerun_large``
-     - 1
-     - 77.2% (321 of 416)
-     - 70.9% (437 of 616)
+     - 2
+     - 86.5% (360 of 416)
+     - 86.5% (533 of 616)
      - none
    * - ``rerun_odd_groups``
      - 2
@@ -665,6 +665,11 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - 100.0% (416 of 416)
      - 99.7% (614 of 616)
      - 90%, met
+
+The ``rerun_large`` row merges the re-run group with ``LargeRepairTest``, which added 39
+lines and 96 branches to the re-run group's 77.2% and 70.9%. It was taken from the data of
+those two groups alone with the merge of ``dv/cover/report.py``. The other rows come from
+the clean-clone run before ``LargeRepairTest`` was added, so ``all`` counts one run fewer.
 
 All 123 listed cover points were hit, the nine diagnostic re-run points and the 33 memory
 BIST points included. Every
