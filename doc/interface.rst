@@ -2385,7 +2385,8 @@ session that follows such a re-run in the same stream run is refused by the same
 
 With 8 lanes, the in parts of a large and a small die (17 and 3 bits) fit one packet of
 3 bus cycles, which serves both at ``DIV`` 4 and 8. ``DIV`` 2 on a large die needs
-``PC`` = 2 (at least 9 lanes for its in part alone).
+``PC`` = 2 (at least 9 lanes for its in part alone) with a capture window (``WN``) of at
+least 12 cycles, and ``PC`` = 1 (at least 17 lanes) with a shorter one.
 
 Configuration check
 -------------------
