@@ -289,6 +289,10 @@ module bdf_shift_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       chan_strobe && topup |-> shift_slice || shift_topup_clear || shift_topup_inject);
 
+  topup_events_give_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      topup && (shift_slice || shift_topup_clear || shift_topup_inject) |-> chan_strobe);
+
   chan_strobe_after_raw_slice :
   assert property (@(posedge clk) disable iff (!rst_n) chan_strobe && !topup |-> rerun && $past(
       shift_raw_slice
