@@ -181,6 +181,12 @@ module bdf_async_fifo_formal (
         assert (held <= DEPTH);
       end
 
+      // Keep the head pointer one ahead of the read pointer while a word is presented, and
+      // level with it after an emptying, which drops a loaded head word untaken
+      if (!rd_emptying) begin
+        assert (u_fifo.rd_head_ptr_q == PTR_WIDTH'(rd_ptr + PTR_WIDTH'(rd_valid)));
+      end
+
       // Present a head word only when one is held, and show no word while emptying
       if (rd_valid) begin
         assert (!rd_emptying);
