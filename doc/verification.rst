@@ -324,10 +324,12 @@ same pulses, counted from the first, as in the stream run.
      - ``stream_small``
      - the first runs after power-on and after ``rst_n`` of both dies: a top-up run on die 0
        whose tester sends INIT word 0 of the lead-in (then slice 0 of load 0) 32 cycles
-       after its take edge, so the run moves later by that lateness (one cycle less to five
-       more, for the 4-cycle crossing and the one-cycle uncertainty of ``w``) and keeps its
-       pin-mode pulses and signature, beside a re-run on die 1 whose out parts carry
-       nothing before its first raw word
+       after its take edge, beside a re-run on die 1 whose out parts carry nothing before
+       its first raw word; then an INIT word on a capture slot of window 0 sent 300
+       cycles late. The run must move later by the lateness (one cycle less to five more,
+       for the 4-cycle crossing and the one-cycle uncertainty of ``w``), every pulse
+       before the wait, the window's capture pulses included, must keep its stream run
+       edge and every later one move by exactly that, and the signature must match
    * - ``StreamFieldTest``
      - ``stream_small``, ``stream_narrow``
      - 16-pattern top-up through in parts that span two bus cycles or end at the packet's
@@ -348,35 +350,10 @@ cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run at ``PACKET_CYCLES`` 1
 
 Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
 past a failed bound assertion, so every test still gives the verdict of its own checks.
-``test_stream_assertions`` then requires that no bound assertion failed in the group. The
-failures of the present design are strict expected failures, a test in
-``KNOWN_FAILURES`` and the assertions of a group by name in ``KNOWN_ASSERTIONS``. Any other
-assertion failing in such a group fails the test:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test or group
-     - Failure
-   * - ``StreamPinsAfterAbortTest``
-     - After a re-run that ABORT or the timeout ended in a raw-unload wait, ``chan_out``
-       carries the last raw word put into the transmit FIFO from the edge at which
-       ``STREAM_CTRL`` returns the channel source to the pins, and keeps it while the block
-       is idle. ``bdf_top_checker`` reports ``a_channels_quiet_in_mission`` for it. A run
-       whose last raw word is zero shows nothing.
-   * - ``stream_small_wait``, ``stream_small_pins``, ``stream_narrow_raw``
-     - ``bdf_occ_checker`` reports ``shift_pulse_present``, ``shift_pulse_single`` and
-       ``no_stray_pulse``, and ``bdf_bypass_checker`` reports ``raw_slice_spacing``, as
-       soon as a load waits for a word or a raw unload waits for a free transmit entry.
-       The checkers expect every shift period to last ``DIV`` cycles, and the
-       specification lets a streamed load or raw unload stretch it.
-   * - ``stream_small_wait``, ``stream_small_pins``
-     - ``bdf_bypass_checker`` reports ``ring_holds_in_raw_unload`` in the run after a
-       re-run that an abort ended in a raw-unload wait: once in a following re-run, and at
-       every INIT step of a following top-up run. The signatures of those runs match the
-       model, so the ring steps correctly, and the checker's view of the raw unload
-       outlives the abort.
+``test_stream_assertions`` then requires that no bound assertion failed in the group. A
+failure of the design is kept as a strict expected failure, a test in ``KNOWN_FAILURES``
+or the assertions of a group by name in ``KNOWN_ASSERTIONS``, and any other assertion
+failing in such a group fails the test. Both lists are empty at present.
 
 ``dv/top/test_stream_model.py`` checks the model alone: the field layout at 1, 8 and 32
 lanes, packets through the builder and the monitor, codes 19 to 24 alone and in order,

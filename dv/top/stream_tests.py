@@ -415,6 +415,19 @@ class StreamTest(uvm_test):
         await Combine(*[cocotb.start_soon(one(plan)) for plan in plans])
         self.progress(f"{label}: {len(plans)} runs ended")
 
+    def init_split(self, run, session, load=0):
+        """Words up to an INIT word of the window after a load whose edge falls on a capture
+        slot."""
+        load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+        slots = [load_timeline.capture_slot(k) for k in range(load_timeline.nslot)]
+        init_edges = load_timeline.topup_init_edges()
+        inside = [i for i, edge in enumerate(init_edges) if slots[0] <= edge < slots[-1]]
+        if not inside:
+            raise AssertionError(f"no INIT step of a window falls on a capture slot: INIT at "
+                                 f"{init_edges}, slots at {slots}")
+        per_load = len(load_timeline.channel_edges())
+        return per_load * (load + 1) + inside[0], load_timeline
+
     def take_edges(self, plan):
         return stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
                                         plan.config).take_edges()
@@ -607,19 +620,6 @@ class AbortScenarios(StreamTest):
 
     WITHHELD_SLICE = 5
     STALE_HELD = 8
-
-    def init_split(self, run, session, load=0):
-        """Words up to an INIT word of the window after a load whose edge falls on a capture
-        slot."""
-        load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
-        slots = [load_timeline.capture_slot(k) for k in range(load_timeline.nslot)]
-        init_edges = load_timeline.topup_init_edges()
-        inside = [i for i, edge in enumerate(init_edges) if slots[0] <= edge < slots[-1]]
-        if not inside:
-            raise AssertionError(f"no INIT step of a window falls on a capture slot: INIT at "
-                                 f"{init_edges}, slots at {slots}")
-        per_load = len(load_timeline.channel_edges())
-        return per_load * (load + 1) + inside[0], load_timeline
 
     def window_edges(self, run, session, load):
         """(W0, Q) of the window after a load of session 0, counted from S, with Q the edge at
@@ -1311,21 +1311,27 @@ class StreamRawResetTest(ResetScenarios):
 class StreamFirstUseTest(ResetScenarios):
     """The first words of both FIFOs after rst_n: a top-up run on die 0 whose tester sends a
     word late, beside a re-run on die 1 whose raw words are the first that its transmit FIFO
-    holds."""
+    holds. Then an INIT word of a capture window sent long after its edge."""
 
     LATE_CYCLES = 32
+    LONG_WAIT_CYCLES = 300
 
     async def scenario(self):
         # Wait for INIT word 0 of the lead-in in the first runs after power-on
-        await self.first_use("INIT word 0", lambda init: 0)
+        await self.late_word("INIT word 0", lambda run, session: 0, self.LATE_CYCLES)
 
         # Wait for slice 0 of load 0 after rst_n of both dies
         for die in (0, 1):
             await self.pulse_reset(die)
-        await self.first_use("slice 0", lambda init: init)
+        await self.late_word("slice 0", lambda run, session: self.model.init_eff(run, session),
+                             self.LATE_CYCLES)
 
-    async def first_use(self, name, late_word):
-        label = f"first use after rst_n, {name} late"
+        # Wait long for an INIT word on a capture slot of window 0
+        await self.late_word("INIT word of window 0", lambda run, session: self.init_split(
+            run, session)[0], self.LONG_WAIT_CYCLES)
+
+    async def late_word(self, name, late_word, late_cycles):
+        label = f"{name} {late_cycles} cycles late"
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
         sessions = [self.topup(run, 8, checkpoint=4)]
         self.with_goldens(run, sessions)
@@ -1344,14 +1350,14 @@ class StreamFirstUseTest(ResetScenarios):
         # Send the words before the late one on the schedule and the rest after a wait, with
         # their take edges moved by about the wait
         words = stream.topup_words(self.model, run, sessions)
-        late = late_word(self.model.init_eff(run, sessions[0]))
+        late = late_word(run, sessions[0])
         take = self.take_edges(topup)
         field = stream.Field.of(topup.config, self.channels)
         write_edge = self.env.write_edge(0, field, self.env.bus.format, topup.start_edge)
         first = self.env.next_packet()
-        late_packet = next(packet for packet in range(first, first + 4096)
-                           if write_edge(packet) >= take[late] + self.LATE_CYCLES)
-        moved = take[:late] + [edge + self.LATE_CYCLES + 4 for edge in take[late:]]
+        late_packet = next(packet for packet in range(first, first + 8192)
+                           if write_edge(packet) >= take[late] + late_cycles)
+        moved = take[:late] + [edge + late_cycles + 4 for edge in take[late:]]
         packets = stream.tester_schedule(moved, write_edge, first, len(words),
                                          held={late: late_packet})
         self.env.bus.builder.put_schedule(field, packets, words)
@@ -1366,15 +1372,7 @@ class StreamFirstUseTest(ResetScenarios):
 
         # The top-up run waits for the late word and then keeps its pin-mode pulses
         die_label = f"{label}, die 0"
-        origin = self.check_pulses(topup, die_label)
-        first_pulse = topup.start_edge + stream.StreamRunTimeline(
-            run, sessions, self.params, topup.config).first_pulses()[0]
-        delay = origin - first_pulse if origin is not None else None
-        bound = written - take[late]
-        self.expect(delay is not None and bound - 1 <= delay <= bound + 5,
-                    f"{die_label}: the run moved {delay} cycles for a word written {bound} "
-                    f"cycles after its take edge")
-        self.progress(f"{die_label}: moved {delay} cycles for a word written {bound} late")
+        self.check_moved_pulses(topup, die_label, late, take[late], written)
         self.check_quiet_channels(topup, die_label)
         await self.check_results(topup, die_label)
         await self.check_stream_status(topup, die_label, rx=len(words), tx=0)
@@ -1385,6 +1383,42 @@ class StreamFirstUseTest(ResetScenarios):
         self.check_run_edges(rerun, die_label)
         await self.check_results(rerun, die_label)
         await self.check_stream_status(rerun, die_label, rx=0, tx=len(expected))
+
+    def check_moved_pulses(self, plan, label, late, take_edge, written):
+        """Every pulse of every domain at its stream run edge, those after the wait moved by
+        the cycles waited. A word in the lead-in or load 0 moves the whole session. A word of
+        window 0 leaves the window's capture pulses in place and moves load 1 on."""
+        die = self.die(plan.die)
+        session = plan.sessions[0]
+        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, self.params)
+        per_load = len(load_timeline.channel_edges())
+        moved_from = 0 if late < per_load else load_timeline.period
+        first_pulse = plan.start_edge + stream.StreamRunTimeline(
+            plan.run, plan.sessions, self.params, plan.config).first_pulses()[0]
+
+        # Measure the move at the first pulse after the wait
+        expected = [timeline.session_clock_edges(load_timeline, session.patterns, domain)
+                    for domain in range(self.params["NUM_DOMAINS"])]
+        observed = [self.test_pulses(die, domain, plan.start_edge)
+                    for domain in range(self.params["NUM_DOMAINS"])]
+        index = sum(1 for edge in expected[0] if edge < moved_from)
+        if not self.expect(len(observed[0]) > index, f"{label}: {len(observed[0])} pulses"):
+            return
+        delay = observed[0][index] - (first_pulse + expected[0][index])
+        bound = written - take_edge
+        self.expect(bound - 1 <= delay <= bound + 5, f"{label}: the run moved {delay} cycles "
+                    f"for a word written {bound} cycles after its take edge")
+        self.progress(f"{label}: moved {delay} cycles for a word written {bound} late")
+
+        # Compare every pulse
+        for domain, (edges, seen) in enumerate(zip(expected, observed)):
+            edges = [first_pulse + edge + (delay if edge >= moved_from else 0) for edge in edges]
+            if edges != seen:
+                wrong = next((i for i, (a, b) in enumerate(zip(seen, edges)) if a != b),
+                             min(len(seen), len(edges)))
+                self.fail(f"{label}: domain {domain} has {len(seen)} pulses, expected "
+                          f"{len(edges)}; first difference at pulse {wrong}: "
+                          f"{seen[wrong:wrong + 3]} against {edges[wrong:wrong + 3]}")
 
 
 # Field positions

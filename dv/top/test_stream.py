@@ -43,28 +43,10 @@ ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
 OTHER_ERROR = re.compile(r"%(Error|Fatal)")
 
 # Tests that fail on the present design, with the reason, kept as strict expected failures
-KNOWN_FAILURES = {
-    ("stream_small_pins", "StreamPinsAfterAbortTest"): (
-        "chan_out shows the last raw word in mission mode once STREAM_CTRL returns the channel "
-        "source to the pins after a re-run that an abort ended in a raw-unload wait"),
-}
+KNOWN_FAILURES = {}
 
-# Bound assertions that fail on the present design, by group, with the reason
-SHIFT_PERIOD = ("bdf_occ_checker (shift_pulse_present, shift_pulse_single, no_stray_pulse) "
-                "and bdf_bypass_checker raw_slice_spacing expect every shift period to last DIV "
-                "cycles, but the specification lets a streamed load or raw unload wait")
-RING_HOLDS = ("bdf_bypass_checker ring_holds_in_raw_unload fails in the run after a re-run "
-              "aborted in a raw-unload wait")
-STRETCH_CHECKERS = ("shift_pulse_present", "shift_pulse_single", "no_stray_pulse",
-                    "raw_slice_spacing")
-QUIET = ("bdf_top_checker a_channels_quiet_in_mission fails for the stale chan_out after a "
-         "re-run aborted in a raw-unload wait")
-ABORTED_RAW_UNLOAD = STRETCH_CHECKERS + ("ring_holds_in_raw_unload", "a_channels_quiet_in_mission")
-KNOWN_ASSERTIONS = {
-    "stream_small_wait": (ABORTED_RAW_UNLOAD, f"{SHIFT_PERIOD}; {RING_HOLDS}; {QUIET}"),
-    "stream_small_pins": (ABORTED_RAW_UNLOAD, f"{SHIFT_PERIOD}; {RING_HOLDS}; {QUIET}"),
-    "stream_narrow_raw": (STRETCH_CHECKERS, SHIFT_PERIOD),
-}
+# Bound assertions that fail on the present design, by group: (assertion names, reason)
+KNOWN_ASSERTIONS = {}
 
 
 _cache = {}
