@@ -362,7 +362,7 @@ the bandwidth statements of the specification for a large and a small die on 8 l
 because its in part does not fit), hand-worked cases at the edge of the bandwidth rule,
 the stream run edges of top-up, BIST and re-run sessions against the pattern timeline,
 the schedule margins over two top-up sessions with a BIST session between them at every
-``DIV``, and the outcome of a stream error.
+``DIV``, a word held back in the tester schedule, and the outcome of a stream error.
 
 Memory BIST tests
 -----------------
