@@ -1367,7 +1367,7 @@ class StreamFirstUseTest(ResetScenarios):
                       f"{take[late]} on time")
 
         await Combine(*[cocotb.start_soon(self.wait_idle(plan.die, self.run_cycles(
-            plan.run, plan.sessions, plan.config))) for plan in (topup, rerun)])
+            plan.run, plan.sessions, plan.config) + late_cycles)) for plan in (topup, rerun)])
         await Timer(64 * PERIOD_PS, unit="ps")
 
         # The top-up run waits for the late word and then keeps its pin-mode pulses
