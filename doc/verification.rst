@@ -582,7 +582,7 @@ from it, so a build is compiled once. The node has no bound checker of its own
        each ended by a disable or a reset
    * - ``node_disable_strict``
      - disables at every cycle of a packet with words in both directions, where the node
-       must handle its field at every edge that sees ``node_on`` high (a known failure)
+       must handle its field at every edge that sees ``node_on`` high
 
 The specification leaves some cycle timing open, and the testbench accepts the following.
 
@@ -596,13 +596,10 @@ The specification leaves some cycle timing open, and the testbench accepts the f
 - ``node_tx_empty_start`` is high for exactly one cycle within one edge of every fall of
   ``node_on`` outside reset.
 
-``node_disable_strict`` is a strict expected failure on every build. When
-``cfg_node_en`` falls, ``bdf_ssn_node`` stops filling its out part and offering received
-words at the last edge that still sees ``node_on`` high, yet it pops the transmit FIFO at
-that edge, so the word taken there is never sent. With ``SSN_WIDTH`` 3,
-``NUM_CHANNELS`` 2, transmit only, ``PACKET_CYCLES`` 1 and ``FIELD_OFFSET`` 0, for
-example, the node takes word 2 at that edge and forwards the input lanes in place of
-the out part, which should carry 0x5.
+``node_disable_strict`` passes on every build. A transmit word taken at the last edge
+that sees ``node_on`` high, for an out part that spans later bus cycles, is sent only in
+part, because the node sees its enable fall before those cycles. The emptying that the
+disable starts clears the transmit FIFO, so the tester loses only that word.
 
 Parallel runs
 -------------
