@@ -250,7 +250,11 @@ outputs that must agree. The golden RAM is always cut in this way, so a proof ho
 every RAM content, although the RAM is not reset. Each design is read with slang,
 flattened, and simulated for three cycles of reset, and that state becomes its initial
 state. From then on ``rst_n`` and every other input are free. Undriven bits are tied
-low in both designs.
+low in both designs. An indexed part-select fills with zero instead of x past the end of
+its vector (``$shiftx`` is read as ``$shift``), in both designs alike, because the AIGER
+writer of sby refuses x bits. The index arithmetic is 32 bits wide, so Yosys keeps the x
+fill even where every index that the registers can hold is in range, as in the algorithm
+table selects of ``bdf_mbist_ctrl``.
 
 eqy matches the nets of the two designs by name. The nets that the fault changes are
 left out of the matching (the ``nomatch`` list of the row's entry), and the whole design
@@ -259,9 +263,11 @@ reads it. The proof then shows that every matched net, every cut-unit input and 
 output port agree in every cycle from reset. This is stronger than equivalence at the
 ports, because an internal net that differs must be named in ``nomatch``. The strategy
 for an equivalent row is sby with ABC, which first merges equal registers with
-``scorr`` and then proves the rest with ``pdr``, with no depth bound. The strategy for a
-row that must differ is sby with smtbmc and yices to a depth of 12, whose base case finds
-the difference.
+``scorr`` and then proves the rest with ``pdr``, with no depth bound. An entry can leave
+out ``scorr`` (``sweep=False``). Where the fault register differs in a reachable state,
+the induction of every register pair that reads it fails, so ``scorr`` merges almost
+nothing and only costs time. The strategy for a row that must differ is sby with
+smtbmc and yices to a depth of 12, whose base case finds the difference.
 
 The result is read from the status of the one partition, because eqy reports a
 partition that timed out as FAIL. PASS counts as ``equivalent`` and FAIL as ``differs``.
@@ -283,9 +289,16 @@ text of M09 now stands on four lines of ``bdf_seq`` instead of five. The row's o
 and line now name the fourth, which is the line that was drawn (the return to idle at the
 end of the exit handshake), because the nearest-line rule would otherwise pick another.
 Its proof keeps ``bdf_mbist_ctrl`` too, because the pending abort now also reaches the
-memory BIST controller, which ignores it while no memory session runs. That proof stops
-with an eqy error on undefined bits in the miter model, so M09 is now waived, with its
-argument in ``dv/mutants/waivers.csv``, until the proof runs again.
+memory BIST controller, which ignores it while no memory session runs. That proof
+stopped in the AIGER writer on the x fill of the algorithm table selects, which the
+zero fill above removes. It now runs, but it is undecided. With ``scorr``, the whole
+solver limit went by without a result. ``scorr`` alone took 583 s of processor time and
+removed 112 of 3,263 registers, because ``abort_pending_q`` differs in idle. The entry
+therefore leaves out ``scorr``, cuts the configuration check (``bdf_seq_check``) and no
+longer keeps ``bdf_prpg``, which no kept unit reads. That leaves 2,526 registers. In a
+trial with the solver limit raised to 3,000 s, ``pdr`` was still undecided at the limit,
+in the third pass of its schedule. M09 therefore stays waived, with its argument in
+``dv/mutants/waivers.csv``.
 
 The entry of the killed row M06 expects a difference and shows that the flow finds one.
 The entry of M14 shows that this survivor is not equivalent.
@@ -310,10 +323,10 @@ The entry of M14 shows that this survivor is not equivalent.
      - ``smtbmc``
      - differs
    * - M09
-     - ``bdf_seq``, ``bdf_shift_ctrl``, ``bdf_prpg``, ``bdf_mbist_ctrl``
+     - ``bdf_seq`` (without ``bdf_seq_check``), ``bdf_shift_ctrl``, ``bdf_mbist_ctrl``
      - ``u_seq.abort_pending_q`` and the three names of ``seq_stop`` and of ``seq_mb_abort``
-     - ``pdr``
-     - equivalent
+     - ``pdr`` without ``scorr``
+     - undecided, not run in CI
    * - M11
      - ``bdf_regfile`` (golden port)
      - ``u_regfile.u_golden.high_q``
@@ -425,7 +438,7 @@ tests' fixed seed.
      - ``bdf_seq``
      - control
      - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
-     - waived, equivalent by argument, proved by eqy before memory BIST
+     - waived, equivalent by argument, proved by eqy before memory BIST, undecided since
    * - M10
      - ``bdf_seq_check``
      - control
@@ -604,8 +617,9 @@ is now killed by a bound checker and has status ``ci``.
    * - M09
      - ``abort_pending_q`` stays set in idle after every run that ends through the exit
        handshake, so ``seq_stop`` is high until the next START clears it.
-       ``bdf_shift_ctrl`` samples ``seq_stop`` only in the lead-in and the capture window.
-     - proved
+       ``bdf_shift_ctrl`` samples ``seq_stop`` only in the lead-in and the capture window,
+       and ``bdf_mbist_ctrl`` acts on ``seq_mb_abort`` only while its engine runs.
+     - proved before memory BIST, now undecided
    * - M11
      - Every golden access loads ``high_q`` at its ``op_start``, before the half is used
        for a read or a write.

@@ -53,6 +53,7 @@ class Proof:
     nomatch: tuple
     expect: str = "equivalent"
     cut: tuple = ()
+    sweep: bool = True
 
 
 # The register file rows need only its golden port
@@ -65,12 +66,19 @@ REGFILE_TABLES = ("bdf_regfile_sessions", "bdf_regfile_tables", "bdf_regfile_res
 # matching, so the proof only asks that they never reach a port. M06 is a killed row and
 # checks that the flow finds a real difference. M14 survives without being equivalent,
 # and its entry shows the difference.
+# sweep False leaves out scorr. A fault register that differs in reachable states breaks
+# the induction of every register pair that reads it, so scorr merges almost nothing
+# there and only costs time.
+# M09 keeps bdf_mbist_ctrl, which reads seq_mb_abort. bdf_prpg stays cut because no kept
+# unit reads it, and so does the configuration check, whose outputs only end the check
+# state and pick the first session.
 PROOFS = {
     "M01": Proof(("bdf_seq",), ("u_seq.timeout_units_q",)),
     "M06": Proof(("bdf_seq",), ("u_seq.tp_load_q",), expect="differs"),
-    "M09": Proof(("bdf_seq", "bdf_shift_ctrl", "bdf_prpg", "bdf_mbist_ctrl"),
+    "M09": Proof(("bdf_seq", "bdf_shift_ctrl", "bdf_mbist_ctrl"),
                  ("u_seq.abort_pending_q", "seq_stop", "u_seq.seq_stop", "u_shift_ctrl.seq_stop",
-                  "seq_mb_abort", "u_seq.seq_mb_abort", "u_mbist_ctrl.seq_mb_abort")),
+                  "seq_mb_abort", "u_seq.seq_mb_abort", "u_mbist_ctrl.seq_mb_abort"),
+                 cut=("bdf_seq_check",), sweep=False),
     "M11": Proof(("bdf_regfile",), ("u_regfile.u_golden.high_q",), cut=REGFILE_TABLES),
     "M14": Proof(("bdf_regfile", "bdf_diag"), ("u_diag.diag_fetch_s1",), expect="differs",
                  cut=REGFILE_TABLES),
@@ -112,10 +120,14 @@ def read_script(side, proof):
 
     # Tie undriven bits low in both copies, so they never differ by themselves. Three
     # cycles of reset give the initial state, and rst_n is free from then on.
+    # Fill indexed part-selects with zero instead of x, because the AIGER writer refuses x
+    # bits. The index arithmetic is 32 bits wide, so the x fill stays in the logic even
+    # where every index the registers can hold is in range, as in bdf_mbist_ctrl.
     return f"""
 read_slang --top {TOP} --ignore-assertions {blackboxes} -f {side}/{FILELIST}
 hierarchy -top {TOP}
 proc
+chtype -map $shiftx $shift t:$shiftx
 expose -evert {TOP}/t:bdf_*
 opt_clean
 setundef -undriven -zero
@@ -125,7 +137,11 @@ sim -clock clk -resetn rst_n -rstlen 3 -n 3 -w {TOP}
 
 def eqy_config(folder, proof):
     nomatch = "\n".join(f"gold-nomatch {net}\ngate-nomatch {net}" for net in proof.nomatch)
-    strategy = "\n".join(STRATEGIES[proof.expect])
+    strategy = STRATEGIES[proof.expect]
+    if not proof.sweep:
+        strategy = tuple("engine abc pdr" if line.startswith("engine abc") else line
+                         for line in strategy)
+    strategy = "\n".join(strategy)
 
     # One partition holds both copies, so an unmatched register sits with every reader
     return f"""[gold]

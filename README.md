@@ -255,9 +255,9 @@ limit and the APB reset rule were added, which add a few gates.
   limit. Exits reached later than cycle 160 are not proved.
 - `occ_pulses`, `seq_exit` and `seq_response` are bounded proofs on narrowed settings, and bridge
   liveness (no request lost) is not proved.
-- M09 is equivalent by argument only and waived. Its eqy proof held before memory BIST,
-  and with the memory BIST controller kept in it, as the new `seq_mb_abort` port needs,
-  the flow stops on undefined bits in the miter model.
+- M09 is equivalent by argument only and waived. Its eqy proof held before memory BIST.
+  With the memory BIST controller kept in it, as the new `seq_mb_abort` port needs, the
+  proof runs but is undecided within its 1,200 s limit, and within 3,000 s in a trial.
 - M17 is equivalent by argument only and waived, because its eqy proof does not finish
   within 600 s.
 - Raw bits from X cells are not compared in the re-run tests, because Verilator drives
