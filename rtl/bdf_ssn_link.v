@@ -53,10 +53,12 @@ module bdf_ssn_link #(
   assign link_rx_empty_start = seq_run_start || (link_node_en_q && !rf_ssn_node_en);
 
   // Pass words between the FIFOs and the shift controller
+  // The receive word is zero while the FIFO head holds no word, so that the shift
+  // controller never sees the stale or reset contents of the head register.
   assign link_rx_take        = shift_rx_take && rx_valid;
   assign link_tx_valid       = shift_tx_push;
   assign link_tx_data        = bypass_chan_out;
-  assign ssn_rx_word         = rx_data;
+  assign ssn_rx_word         = rx_data & {NUM_CHANNELS{rx_valid}};
   assign ssn_stream          = rf_ssn_source;
 
   // Promise a word or an entry for the next cycle

@@ -94,6 +94,11 @@ PROOFS = {
                  options=("multiclock on",)),
     "M45": Proof(("bdf_ssn",), ("u_ssn.u_node.node_out_part_q", "u_ssn.u_node.out_part",
                                 "u_ssn.u_node.out_bits"), options=("multiclock on",)),
+    "M48": Proof(("bdf_ssn",), ("u_ssn.u_rx_fifo.rd_data_q", "u_ssn.u_rx_fifo.rd_data",
+                                "u_ssn.rx_data", "u_ssn.u_link.rx_data",
+                                "u_ssn.u_tx_fifo.rd_data_q", "u_ssn.u_tx_fifo.rd_data",
+                                "u_ssn.tx_word", "u_ssn.u_node.tx_word"),
+                 options=("multiclock on",)),
 }
 
 

@@ -314,7 +314,12 @@ limit and the APB reset rule were added, which add a few gates.
   builds run a smoke test each and reach 68% to 87% of the lines on their own.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
   2). The sweep builds, which reach both ends of every memory parameter range, run one
-  test with repair each, and the large build runs no memory session at the top level.
+  test with repair each. The large build's memory table runs one group
+  (`LargeRepairTest`, on the `rerun_large` build, which has the large build's memories,
+  domains and `MBIST_PIPE` 2 with a smaller CUT). Its memories 0 and 4 (14 address bits)
+  take part in the repair load only, so no top-level pass drives bit 13 of
+  `mbist_cmd_addr`, and the `large` build itself runs no memory session. The group takes
+  about 17 minutes of CPU time.
 - The allocation rule misses a repair that an optimal allocation finds for about 11% of
   the repairable maps of up to five failing cells at one spare row and two spare
   columns, or two spare rows and one spare column. The specification lists the smallest
@@ -328,12 +333,23 @@ limit and the APB reset rule were added, which add a few gates.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
   reduced large build (+0.25 ns after routing).
-- When the node enable is cleared, `bdf_ssn_node` stops filling its out part and
-  offering received words one `ssn_clk` edge before `node_on` falls, but still pops the
-  transmit FIFO at that edge, so one transmit word can be taken and never sent. Clearing
-  the enable empties both FIFOs, so a tester that disables an idle stream sees no
-  effect. `node_disable_strict` in `dv/units/ssn_node` is a strict expected failure on
-  every build until this is fixed.
+- A transmit word that `bdf_ssn_node` takes at the last `ssn_clk` edge before its enable
+  falls is sent only in part when its out part spans later bus cycles. The disable
+  empties both FIFOs, so only that word is lost.
+- Stream mode is simulated on two-die benches of the small build at 32 lanes and of a
+  narrow configuration at one lane. The 8 lanes of the shipped builds and the large
+  build in stream mode are not simulated at the top level (the node bench covers 8
+  lanes, and the sequencer bench checks the large build's configuration codes). A run
+  started through the TAP and aborted by a TAP reset is not tested in stream mode, and
+  no memory session runs in stream mode.
+- The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
+  without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
+- The layouts do not include the final streaming RTL. The small build was laid out on
+  the RTL before the node disable, INIT wait and `chan_out` fixes (figures below), and the
+  large build at reduced sizes has not been laid out with memory BIST or streaming.
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
-  This tree took 39 min 28 s on eight cores, and before memory BIST the two-core run
-  took 119 min 36 s under load. The two-core run of this tree has not been timed. The large build's compile and simulation set the length of `make test`.
+  This target is missed after two attempts to shorten the suite. The best two-core
+  figure is 119 min 36 s (before memory BIST, pinned with `taskset` while other jobs
+  loaded the machine), and the two-core run of this tree has not been timed. The large
+  build's Verilator compile and simulation, and the large memory group, set the length
+  of `make test`.
