@@ -7,9 +7,11 @@ one-line fault in one RTL unit, given as the old and the new text of one line, t
 with the test that must catch it. A row is only ever applied to a copy of the sources in
 the build folder. The product has no switch, define or parameter that enables a mutant.
 
-The table holds 40 rows, 20 in control logic and 20 in data logic. The first draw gave
+The table holds 50 rows, 25 in control logic and 25 in data logic. The first draw gave
 30 rows over the logic BIST units. A second draw appended 10 rows over the memory BIST
-units (see `Drawing the table`_). A row leaves the table only if it no longer builds or
+units, and a third 10 rows over the streaming units (``bdf_ssn_node``,
+``bdf_async_fifo``, ``bdf_ssn_link``, ``bdf_ssn`` and ``bdf_regfile_stream``, see
+`Drawing the table`_). A row leaves the table only if it no longer builds or
 its line is gone, and later draws only append rows.
 
 Running the mutants
@@ -188,7 +190,7 @@ configuration. The files of the memory collar (those in ``rtl/bdf_mbist_collar.f
 not part of the block, so a row in one of them is linted with ``make lint-collar`` in the
 copy instead, which runs Verilator and slang at both ends of the collar's parameter
 ranges. A row that fails is dropped and the next line of the shuffle is taken. None of
-the 40 rows failed.
+the 50 rows failed.
 
 You append rows with ``python3 dv/mutants/draw.py --add N``. The new rows go to the class
 with fewer rows first and never reuse a line or the text of a line already in the table.
@@ -363,7 +365,9 @@ Every row has a result. 34 rows are killed by their tests, four are proved equiv
 ``make mutants`` (M01, M11, M21 and M30), and M09 and M17 are equivalent by argument only
 and waived. M14 survived every test until the diagnosis checker was added, and is now killed
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
-a new test or a proof.
+a new test or a proof. Of the streaming draw (M41 to M50), eight rows are killed by the
+two-die stream groups of ``dv/top/test_stream.py`` and M45 and M48 are proved
+equivalent.
 
 ``make mutants`` ran on the committed RTL and tests with ``MUTANT_JOBS=2`` and
 ``MUTANT_PROOF_JOBS=2``, on a shared eight-core machine that other jobs kept heavily
@@ -638,6 +642,15 @@ is now killed by a bound checker and has status ``ci``.
      - Every session start clears ``diag_golden_q`` before a compare can happen, because
        ``bdf_shift_ctrl`` leaves idle only on ``seq_sess_start``.
      - proved
+   * - M45
+     - The node loads its out part at every packet start, before any cycle of the
+       packet can substitute it on the bus, so the reset value is never sent.
+     - proved
+   * - M48
+     - The head register of each stream FIFO is loaded with every word that sets its
+       valid bit. The node reads the transmit head only when it takes a word, and the
+       receive word that ``bdf_ssn_link`` passes on is zero while the head is not valid.
+     - proved
 
 The M17 proof needs ``bdf_regfile`` (its golden port), ``bdf_seq``, ``bdf_shift_ctrl``
 and ``bdf_diag``. ``scorr`` merges the equal registers, but ``pdr`` did not finish within
@@ -658,6 +671,15 @@ checker that asserts exactly this (``diag_prefetch_only_at_interval_start`` in
 ``bdf_diag_checker``) kills M14 in ``dv/top/test_top.py::test_top[small_runs]``
 (``BistRunTest``), and the same group passes on the original design with that checker.
 The ``make mutants`` figures above were measured before M14 joined the ``ci`` rows.
+
+M45 and M48 keep only ``bdf_ssn``, with ``ssn_clk`` and ``clk`` both free (eqy's
+``multiclock`` option), because the node has flops on the falling edge of ``ssn_clk``.
+The stream pass-through flops have no reset, so both designs start them at zero. M42 is a
+killed row that the same setting proves different, which shows that the setting still
+finds a real fault. M48 survived ``StreamTopUpTest`` and ``StreamFirstUseTest``, which
+sends the first words after a reset late. Before ``bdf_ssn_link`` forced the receive word
+to zero while the head is not valid, its proof needed the shift controller, the
+sequencer and the register file as well, and it was undecided within 1,200 s.
 
 What was not run
 ----------------
