@@ -225,3 +225,21 @@ synth-collar:
 	TIMING_DIR=$(COLLAR_DIR)/timing $(COLLAR_FLOW) run \
 		RUN_SCRIPT=$(CURDIR)/syn/collar_timing.tcl RUN_LOG_NAME_STEM=collar_timing
 	cat $(COLLAR_DIR)/timing/summary.txt
+
+# Collar layout at its reduced sizes, outside ci
+COLLAR_PNR_DIR = $(abspath $(BUILD_DIR))/pnr/collar
+COLLAR_PNR_FLOW = $(MAKE) --no-print-directory -C $(COLLAR_PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/bdf_mbist_collar.mk WORK_HOME=$(COLLAR_PNR_DIR) \
+	BDF_COLLAR=reduced NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-collar
+
+pnr-collar:
+	@echo "pnr-collar: reduced collar, flow layout in $(COLLAR_PNR_DIR) on $(PNR_CORES) threads"
+	@mkdir -p $(COLLAR_PNR_DIR)
+	$(COLLAR_PNR_FLOW) finish
+	@echo "pnr-collar: routed timing at the slow and fast corners"
+	@rm -f $(COLLAR_PNR_DIR)/timing/summary.txt $(COLLAR_PNR_DIR)/timing/constraints.sdc
+	TIMING_DIR=$(COLLAR_PNR_DIR)/timing PNR_TIMING_CLOCKS=clk $(COLLAR_PNR_FLOW) run \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing
+	$(PYTHON) syn/pnr_report.py --collar $(COLLAR_PNR_DIR) reduced 0

@@ -1996,10 +1996,14 @@ out as below, and the block's and the collar's constraints give the matching del
    * - ``chain_so``
      - port to register at most 2.2 ns (input delay 13.4 ns maximum, 0.5 ns minimum)
      - at most 3.6 ns
-     - falling clock edge to port at most 2.0 ns through the lockup latch (output delay 5.8 ns maximum, 0 ns minimum)
+     - falling clock edge to port at most 2.0 ns through the lockup latch (output delay 5.8 ns maximum, -2.5 ns minimum)
 
 The clock of a memory domain may be delayed against ``clk`` at the block by at most
 2.0 ns either way, and the integrator must meet that bound inside the 3.6 ns of each
 path. The collar's minimum input delay of -1.5 ns is the block's earliest change (0.5 ns
 with the wire) less a collar clock 2.0 ns late, so the collar is checked for hold against
-the late clock. Use ``MBIST_PIPE`` stages to cross a large die.
+the late clock. Its minimum output delay of -2.5 ns keeps ``chain_so`` for those 0.5 ns
+at the block or the next collar against a collar clock 2.0 ns early. ``test_en`` changes
+only at a ``clk`` edge at which no domain clock pulses (see Test entry and Exit
+handshake), so its hold is checked against the collar clock edge one cycle earlier. Use
+``MBIST_PIPE`` stages to cross a large die.

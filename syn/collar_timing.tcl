@@ -44,6 +44,9 @@ puts $summary "cells_after_repair $repaired_cells"
 set sta_recovery_removal_checks_enabled 0
 
 # Worst setup path at the slow corner and worst hold path at the fast corner
+# Hold before the clock tree is for information only, because the bus inputs are checked
+# against a memory clock 2.0 ns late and the layout's hold repair adds that delay
+# (make pnr-collar checks hold). A missing path fails either check.
 set failed 0
 foreach {check delay corner} {setup max slow hold min fast} {
   set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
@@ -60,7 +63,7 @@ foreach {check delay corner} {setup max slow hold min fast} {
     [get_full_name [get_property $path endpoint]]]
   report_checks -path_delay $delay -corner $corner -fields {fanout capacitance slew} \
     -digits 3 > $timing_dir/${check}_${corner}.rpt
-  if { $slack < 0.0 } {
+  if { $check eq "setup" && $slack < 0.0 } {
     set failed 1
   }
 }
@@ -82,6 +85,6 @@ close $summary
 check_setup -verbose > $timing_dir/check_setup.rpt
 puts "collar_timing: wrote $timing_dir/summary.txt"
 if { $failed } {
-  puts "collar_timing: negative slack or no path"
+  puts "collar_timing: negative setup slack or no path"
   exit 1
 }

@@ -9,8 +9,6 @@ from pathlib import Path
 from synth_report import read_sections
 
 PLATFORM = "ihp-sg13g2"
-CLOCK_PERIODS = {"clk": 15.625, "tck": 62.5}
-CUT_CLOCKS = "cut_clk"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 PATH_FIELDS = ("slack", "startpoint", "endpoint")
@@ -25,12 +23,41 @@ STAGES = {
     "finish": "6_",
 }
 
-# Ports that carry no input or output delay, each with its reason
-UNTIMED_PORTS = [
-    (r"clk|tck", "clock source, timed through its clock tree"),
-    (r"cut_clk\[\d+\]", "generated clock of a CUT domain, the reference edge of every CUT port delay"),
-    (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
-]
+# The block and the memory BIST collar, each with its clocks, its path groups and the
+# ports that carry no input or output delay, each with its reason
+DESIGNS = {
+    "block": {
+        "design": "bdf_lbist_{build}",
+        "title": "{build} build",
+        "clocks": {"clk": 15.625, "tck": 62.5},
+        "domain_clocks": "cut_clk",
+        "untimed": [
+            (r"clk|tck", "clock source, timed through its clock tree"),
+            (r"cut_clk\[\d+\]",
+             "generated clock of a CUT domain, the reference edge of every CUT port delay"),
+            (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
+        ],
+        "offset_delays": [],
+    },
+    "collar": {
+        "design": "bdf_mbist_collar_{build}",
+        "title": "{build} collar",
+        "clocks": {"clk": 15.625},
+        "domain_clocks": None,
+        "untimed": [
+            (r"clk", "clock source, timed through its clock tree"),
+            (r"rst_n", "cold reset, asynchronous and released with the clocks stopped (false path)"),
+        ],
+        # The memory domain clock may be 2.0 ns late or early against clk at the block.
+        # Its bus and chain ports must carry that offset in their minimum delays, at most
+        # the figure given here, so that the layout was repaired and checked against it.
+        "offset_delays": [
+            (r"sel|test_en|cmd_op\[\d+\]|cmd_addr\[\d+\]|cmd_data|cmd_background\[\d+\]"
+             r"|cmd_element\[\d+\]|cmd_pass|cmd_repair|chain_si", "input min", -1.5),
+            (r"chain_so", "output min", -2.5),
+        ],
+    },
+}
 
 
 def read_path(entries, where):
@@ -90,7 +117,8 @@ def read_elapsed(log_path):
 
 
 def read_port_delays(sdc_path):
-    """Ports with their input or output delays, as min and max, from the written SDC."""
+    """Ports with the values of their input or output delays, as min and max, from the
+    written SDC."""
     delays = {}
     pattern = re.compile(r"set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\]"
                          r"((?: -(?:min|max|rise|fall|add_delay))*) \[get_ports \{([^}]+)\}\]")
@@ -100,15 +128,15 @@ def read_port_delays(sdc_path):
         match = pattern.fullmatch(line.strip())
         if not match:
             raise ValueError(f"{sdc_path.name}:{number}: delay not understood: {line}")
-        kind, _, _, flags, names = match.groups()
+        kind, value, _, flags, names = match.groups()
         kinds = [flag for flag in ("min", "max") if f"-{flag}" in flags] or ["min", "max"]
         for name in names.split():
             for delay in kinds:
-                delays.setdefault(name, set()).add(f"{kind} {delay}")
+                delays.setdefault(name, {}).setdefault(f"{kind} {delay}", []).append(float(value))
     return delays
 
 
-def check_ports(entries, delays, problems):
+def check_ports(entries, delays, untimed_ports, problems):
     """Both delays on every port and a timed path of each kind where the port is used."""
     untimed = {}
     unused = []
@@ -119,7 +147,7 @@ def check_ports(entries, delays, problems):
             raise ValueError(f"ports: line not understood: {key} {value}")
         name, direction, arcs = key, fields[0], int(fields[2])
         slacks = {"min": fields[4], "max": fields[6]}
-        reason = next((why for pattern, why in UNTIMED_PORTS if re.fullmatch(pattern, name)), None)
+        reason = next((why for pattern, why in untimed_ports if re.fullmatch(pattern, name)), None)
         if reason is not None:
             untimed.setdefault(reason, []).append(name)
             if slacks != {"min": "none", "max": "none"}:
@@ -128,7 +156,7 @@ def check_ports(entries, delays, problems):
 
         # Require both delays in the constraints
         checked += 1
-        set_delays = delays.get(name, set())
+        set_delays = delays.get(name, {})
         for kind in ("min", "max"):
             if f"{direction} {kind}" not in set_delays:
                 problems.append(f"{direction} port {name} has no {kind} {direction} delay")
@@ -153,11 +181,32 @@ def check_ports(entries, delays, problems):
         problems.append("no port was checked")
 
 
-def summarize(sections, delays, build, expected_macros):
+def check_offset_delays(entries, delays, offset_delays, problems):
+    """Minimum delays that carry the memory domain clock offset on the bus and chain ports."""
+    ports = [key for key, _ in entries]
+    for pattern, kind, limit in offset_delays:
+        names = [name for name in ports if re.fullmatch(pattern, name)]
+        if not names:
+            problems.append(f"no port matches {pattern}, so its clock offset is not checked")
+            continue
+        for name in names:
+            values = delays.get(name, {}).get(kind)
+            if not values:
+                problems.append(f"port {name} has no {kind} delay for the clock offset")
+            elif max(values) > limit + 1e-6:
+                problems.append(f"port {name}: {kind} delay {max(values):.3f} ns, at most "
+                                f"{limit:.3f} ns carries the memory clock offset")
+        print(f"  {kind} delay at most {limit:.1f} ns (memory clock offset): {len(names)} ports")
+
+
+def summarize(sections, delays, mode, build, expected_macros):
     problems = []
+    clock_periods = mode["clocks"]
+    domain_clocks = mode["domain_clocks"]
+    groups = (*clock_periods, *([domain_clocks] if domain_clocks else []), "all")
     required = ["clocks", "cells", "area", "route", "ports", "end"]
     required += [f"{check} {clock} {corner}" for check in CHECKS for corner in CORNERS
-                 for clock in (*CLOCK_PERIODS, CUT_CLOCKS, "all")]
+                 for clock in groups]
     missing = [name for name in required if name not in sections]
     if missing:
         return [f"report section missing: {name}" for name in missing]
@@ -166,21 +215,26 @@ def summarize(sections, delays, build, expected_macros):
     periods = {}
     for key, value in sections["clocks"]:
         periods[key] = float(value.split()[0])
-    for clock, period in CLOCK_PERIODS.items():
+    for clock, period in clock_periods.items():
         if clock not in periods:
             problems.append(f"clock {clock} is not defined")
         elif abs(periods[clock] - period) > 1e-6:
             problems.append(f"clock {clock} has period {periods[clock]} ns, {period} ns required")
 
-    # Require the CUT domain clocks as generated clocks
+    # Require the CUT domain clocks as generated clocks, and no other clock
     # OpenSTA gives a generated clock no period property, so the period is not compared.
     kinds = {key: value.split()[-1] for key, value in sections["clocks"]}
-    domain_clocks = [name for name in kinds if re.fullmatch(CUT_CLOCKS + r"_\d+", name)]
-    if not domain_clocks:
-        problems.append(f"no {CUT_CLOCKS} domain clock is defined")
-    for clock in domain_clocks:
-        if kinds[clock] != "generated":
-            problems.append(f"clock {clock} is not a generated clock")
+    generated = []
+    if domain_clocks:
+        generated = [name for name in kinds if re.fullmatch(domain_clocks + r"_\d+", name)]
+        if not generated:
+            problems.append(f"no {domain_clocks} domain clock is defined")
+        for clock in generated:
+            if kinds[clock] != "generated":
+                problems.append(f"clock {clock} is not a generated clock")
+    for clock in kinds:
+        if clock not in clock_periods and clock not in generated:
+            problems.append(f"clock {clock} is not expected, so its paths are not reported")
 
     # Print size
     cells = read_table(sections["cells"], ("standard", "buffer", "physical", "macro"), "cells")
@@ -188,7 +242,7 @@ def summarize(sections, delays, build, expected_macros):
     core_x, core_y = (float(value) for value in area["core"].split())
     die_x, die_y = (float(value) for value in area["die"].split())
     used = float(area["standard"]) + float(area["macro"])
-    print(f"pnr: {build} build")
+    print(f"pnr: {mode['title'].format(build=build)}")
     print(f"  standard cells        {int(cells['standard']):>10}")
     print(f"    of them buffers     {int(cells['buffer']):>10}")
     print(f"  fill and decap cells  {int(cells['physical']):>10}")
@@ -212,7 +266,7 @@ def summarize(sections, delays, build, expected_macros):
     # Print the worst path of each check
     for check in CHECKS:
         for corner in CORNERS:
-            for clock in (*CLOCK_PERIODS, CUT_CLOCKS, "all"):
+            for clock in groups:
                 name = f"{check} {clock} {corner}"
                 path = read_path(sections[name], name)
                 if path is None:
@@ -234,16 +288,22 @@ def summarize(sections, delays, build, expected_macros):
             continue
         report_path(name, path, problems)
 
-    check_ports(sections["ports"], delays, problems)
+    check_ports(sections["ports"], delays, mode["untimed"], problems)
+    check_offset_delays(sections["ports"], delays, mode["offset_delays"], problems)
     return problems
 
 
 def main(argv):
-    if len(argv) != 4:
-        print("usage: pnr_report.py FLOW_DIR BUILD MACROS", file=sys.stderr)
+    args = argv[1:]
+    mode = DESIGNS["block"]
+    if args[:1] == ["--collar"]:
+        mode = DESIGNS["collar"]
+        args = args[1:]
+    if len(args) != 3:
+        print("usage: pnr_report.py [--collar] FLOW_DIR BUILD MACROS", file=sys.stderr)
         return 2
-    flow_dir, build, expected_macros = Path(argv[1]), argv[2], int(argv[3])
-    design = f"{PLATFORM}/bdf_lbist_{build}/base"
+    flow_dir, build, expected_macros = Path(args[0]), args[1], int(args[2])
+    design = f"{PLATFORM}/{mode['design'].format(build=build)}/base"
     summary_path = flow_dir / "timing" / "summary.txt"
     sdc_path = flow_dir / "timing" / "constraints.sdc"
     metrics_path = flow_dir / "logs" / design / "5_2_route.json"
@@ -256,8 +316,8 @@ def main(argv):
     problems = []
     try:
         delays = read_port_delays(sdc_path)
-        problems += summarize(read_sections(summary_path.read_text().splitlines()), delays, build,
-                             expected_macros)
+        problems += summarize(read_sections(summary_path.read_text().splitlines()), delays, mode,
+                              build, expected_macros)
 
         # Check the detailed router's violations in its metrics and its report
         metrics = json.loads(metrics_path.read_text())

@@ -102,10 +102,15 @@ foreach name [lrange $unrouted 0 19] {
 }
 
 # Worst path per clock and corner
-# The cut_clk group holds the paths captured by every CUT domain clock.
+# The cut_clk group holds the paths captured by every CUT domain clock. The collar has
+# clk alone, which PNR_TIMING_CLOCKS selects.
+set clock_groups {clk tck cut_clk}
+if { [info exists ::env(PNR_TIMING_CLOCKS)] && $::env(PNR_TIMING_CLOCKS) ne "" } {
+  set clock_groups $::env(PNR_TIMING_CLOCKS)
+}
 foreach {check delay} {setup max hold min} {
   foreach corner $::env(CORNERS) {
-    foreach clock {clk tck cut_clk} {
+    foreach clock $clock_groups {
       puts "pnr_timing: $check, $clock, $corner corner"
       puts $summary "SECTION $check $clock $corner"
       set pattern [expr { $clock eq "cut_clk" ? "cut_clk_*" : $clock }]
