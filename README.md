@@ -10,7 +10,7 @@ and repair them with their spare rows and columns. A safety CPU runs it over APB
 tester can run all of it over JTAG. Every structural size is a parameter, and the block ships as a large and a
 small build.
 
-This is release 1.0 with memory BIST and repair added. Every feature below is in the RTL
+This is release 1.0 with memory BIST and repair and packetized streaming scan added. Every feature below is in the RTL
 and tested at the top level, and the known issues at the end list every target that is
 missed and every limit that is known, including what the layout and timing runs of the
 memory BIST do and do not show.
@@ -223,16 +223,22 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Formal proofs at small sizes | every proof passes | 13 of 13 pass | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
-| Mutants, 40 one-line faults (10 of them in the memory BIST units) | killed or proved equivalent, at most two waived | 34 killed, 4 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
+| Mutants, 50 one-line faults (10 of them in the memory BIST units, 10 in the streaming units) | killed or proved equivalent, at most two waived | 42 killed, 6 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
 | Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.48 ns / +7.37 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
-| Standard cells after synthesis, large / small build | none | 184,131 (and one SRAM macro) / 80,646, of which 101,668 / 42,980 are buffers | `make synth` |
+| Standard cells after synthesis, large / small build | none | 196,062 (and one SRAM macro) / 86,498, of which 108,206 / 45,505 are buffers | `make synth` |
+| Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
+| Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
+| Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall | met | `make test` (`StreamTopUpTest`) |
+| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 40 of 40 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
 | Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
-| Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
+| Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
+| Collar at 108 data bits (every other size at its maximum, the widest under 40,000 cells), routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish (39,014 cells after synthesis, 34,506 placed on a 1,187 x 1,187 um die, no global routing overflow) | `make pnr-collar` |
+| Collar at 108 data bits, worst setup (slow) / hold (fast) slack with the memory clock 2.0 ns late or early on its bus and chain ports | no negative slack | not measured after routing, +0.28 / +0.20 ns after global routing | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build with memory BIST routed whole, every net routed, router DRC violations | 0 | 47,277 cells on a 1,660 x 1,660 um die, every net routed, 0 violations | `make pnr` |
@@ -325,11 +331,15 @@ limit and the APB reset rule were added, which add a few gates.
   columns, or two spare rows and one spare column. The specification lists the smallest
   cases. MATS+ detects address decoder and rising transition faults with the solid
   background only.
-- The collar is synthesized and timed at its largest configuration before placement
-  only. Its bus inputs show -1.48 ns of hold slack there, because its constraints check
-  them against a memory clock 2.0 ns late (the specification's skew budget), so its
-  layout must add that delay. 37,338 of its 71,636 cells are buffers that the mapper
-  inserted, and the 12-slot pending table at 128 data bits is most of its logic.
+- The collar's layout (`make pnr-collar`, 108 data bits) has not finished. Two runs
+  were stopped for time, the second in detailed routing, so there are no routed DRC or
+  slack figures. After global routing its worst setup slack is +0.28 ns on the
+  `test_en` paths to the memory ports, whose setup budget is 1.3 ns, and routed wires
+  may push it negative. The hold of `test_en` is checked one cycle early, because it
+  changes only at a `clk` edge without a domain clock pulse. At its largest
+  configuration the collar is timed before placement only, where its bus inputs show
+  -1.48 ns of hold slack against a memory clock 2.0 ns late, which the layout's hold
+  repair must add. 37,083 of its 71,636 cells are buffers that the mapper inserted.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
   reduced large build (+0.25 ns after routing).
