@@ -787,13 +787,16 @@ The figures are kept per build and merged as follows. The target is 90% of the l
      - Runs merged
      - Target
    * - ``small``
-     - the top-level, TAP, re-run and memory BIST tests on ``rtl/bdf_lbist_small.f`` (testbench builds ``small``, ``small_cpu``, ``unequal``, ``rerun_small`` and ``small_pipe2``) and the unit benches
+     - the top-level, TAP, re-run and memory BIST tests on ``rtl/bdf_lbist_small.f`` (testbench builds ``small``, ``small_cpu``, ``unequal``, ``rerun_small`` and ``small_pipe2``), the two-die stream groups on that file list (``stream_small``) and the unit benches
      - 90%
    * - ``units``
      - the unit benches of ``dv/units`` alone
      - none
    * - ``large``, ``reference``, each sweep build and each other re-run build
      - the top-level tests of that build alone, which are a smoke test on most of them
+   * - ``stream_small`` and ``stream_narrow``
+     - the two-die stream groups of ``dv/top/test_stream.py`` on that build alone
+     - none
      - none
    * - ``all``
      - every run above
@@ -816,17 +819,23 @@ figure.
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in five bound checkers.
-``bdf_seq_cover`` is bound to ``bdf_seq`` in the top level and in the sequencer bench, and
-``bdf_top_cover`` to ``bdf_lbist_top``. ``bdf_mbist_cover`` is bound to ``bdf_mbist_ctrl``
-and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the top level and in the
-two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``). ``bdf_ssn_cover`` is bound to
-``bdf_ssn`` (``rtl/sva/bdf_ssn_bind.sv``). A collar point counts the
-hits of every collar instance together. The points are judged over every run together, and
-``dv/cover/cover_points`` lists the names that must be hit at least once. A listed
-point that is missing from the data, a point with no hits and a point that is not listed
-all fail the report. A new session mode adds its three DIV points to the checker and to
-the list.
+The cover points are ``cover property`` statements in five bound cover checkers and in
+``bdf_shift_checker``. ``bdf_seq_cover`` is bound to ``bdf_seq`` in the top level and in the
+sequencer benches, and ``bdf_top_cover`` to ``bdf_lbist_top``. ``bdf_mbist_cover`` is bound
+to ``bdf_mbist_ctrl`` and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the
+top level and in the two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``).
+``bdf_ssn_cover`` is bound to ``bdf_ssn`` (``rtl/sva/bdf_ssn_bind.sv``).
+``bdf_shift_checker`` is bound to ``bdf_lbist_top`` and placed in the clock controller
+bench and the sequencer stream bench.
+
+A point is named from the innermost ``u_*_cover`` or ``u_*_checker`` instance down
+(``u_seq_cover.cover_cfg_div``, ``u_shift_checker.cover_load_wait``), which gives the same
+name in every bench and every die. The hits of every instance and every run are added
+under that name, so a copy of a point in a bench that never reaches it is no failure as
+long as another bench hits it. ``dv/cover/cover_points`` lists the names that must be hit
+at least once. A listed point that is missing from the data, a point with no hits and a
+point that is not listed all fail the report. A new session mode adds its three DIV
+points to the checker and to the list.
 
 .. list-table::
    :header-rows: 1
@@ -861,6 +870,10 @@ the list.
      - a row must-repair, a column must-repair, a full pending table, a pending entry resolved at PASS_END to a spare row and to spare columns, and an overflow in a pass and in the resolution
    * - streaming scan
      - a node coming into step, an overrun, a receive word and a transmit word in two cycles in a row with packets of one cycle, a full receive FIFO and a full transmit FIFO, an emptying of each FIFO run to its end, a receive word dropped by an emptying, and an emptying start that waits for the previous answer to fall
+   * - stream configuration errors and aborts
+     - each stream configuration error code (timeout, overrun, field, receive off, transmit off, bandwidth), an abort arriving in the stream entry wait, and an abort raised by a stream error
+   * - stream waits
+     - a load, INIT and raw unload wait of the shift controller without an abort, and an abort arriving in each of them, the one in the INIT wait with a capture pending
 
 Results
 -------

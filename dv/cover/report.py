@@ -13,8 +13,9 @@ if str(REPO_ROOT) not in sys.path:
     sys.path.insert(0, str(REPO_ROOT))
 
 from dv.common.runner import build_root, run_name_of  # noqa: E402
-from dv.top import test_jtag, test_mbist, test_mbist_resets, test_rerun, test_top  # noqa: E402
-from dv.top.builds import BUILDS, TOPLEVEL  # noqa: E402
+from dv.top import (  # noqa: E402
+    test_jtag, test_mbist, test_mbist_resets, test_rerun, test_stream, test_top)
+from dv.top.builds import BUILDS, STREAM_BUILDS, STREAM_TOPLEVEL, TOPLEVEL  # noqa: E402
 
 TARGET_PERCENT = 90.0
 EXCLUSIONS = REPO_ROOT / "dv" / "cover" / "exclusions"
@@ -25,7 +26,10 @@ CODE_TYPES = ("line", "branch")
 KIND_NAMES = {"line": "lines", "branch": "branches"}
 
 # Top-level builds of the small file list, which the small figure merges
-SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small", "small_pipe2")
+SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small", "small_pipe2", "stream_small")
+
+# Instance names of the bound cover modules and checkers
+CHECKER_INSTANCE = re.compile(r"u_\w+_(?:cover|checker)")
 
 # Figures held to the target, the others are printed for information
 TARGET_SETS = ("small", "all")
@@ -35,8 +39,8 @@ def data_root():
     return build_root() / "coverage"
 
 
-def top_file(module, build_name, run_name):
-    return data_root() / module / f"{TOPLEVEL}_{build_name}" / f"{run_name}.dat"
+def top_file(module, build_name, run_name, toplevel=TOPLEVEL):
+    return data_root() / module / f"{toplevel}_{build_name}" / f"{run_name}.dat"
 
 
 def expected_runs():
@@ -56,6 +60,14 @@ def expected_runs():
         module = suite.TEST_MODULE.rsplit(".", 1)[-1]
         for group, (build_name, _) in suite.GROUPS.items():
             runs.setdefault(build_name, []).append(top_file(module, build_name, group))
+
+    # Add the two-die stream groups, which run on a bench of their own
+    module = test_stream.TEST_MODULE.rsplit(".", 1)[-1]
+    for group, (build_name, _) in test_stream.GROUPS.items():
+        if STREAM_BUILDS[build_name].simulator != "verilator":
+            continue
+        runs.setdefault(build_name, []).append(
+            top_file(module, build_name, group, toplevel=STREAM_TOPLEVEL))
     return runs
 
 
@@ -227,10 +239,18 @@ def code_points(points, exclusions, sources, used):
 
 
 def cover_name(hierarchy):
-    """Cover point name from the cover checker instance down."""
+    """Cover point name from the innermost cover or checker instance down.
+
+    A bench that binds or instantiates the same checker gives the same name, so the hits
+    of every bench add up under one name. A point outside such an instance keeps its full
+    path, so it fails as not listed.
+    """
     name = hierarchy.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
-    match = re.search(r"(?:^|\.)(u_\w+_cover\..*)$", name)
-    return match.group(1) if match else name
+    parts = name.split(".")
+    for index in range(len(parts) - 2, -1, -1):
+        if CHECKER_INSTANCE.fullmatch(parts[index]):
+            return ".".join(parts[index:])
+    return name
 
 
 def cover_points(points):
