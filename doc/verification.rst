@@ -878,8 +878,10 @@ points to the checker and to the list.
 Results
 -------
 
-``make coverage`` gave these figures on the committed RTL and tests, from the data that
-``make test`` wrote in a clean-clone ``.ci/run`` on eight pytest-xdist workers.
+``make coverage`` gave these figures from the data that ``make test`` wrote in a
+clean-clone ``.ci/run`` on eight pytest-xdist workers, before streaming scan was added.
+They do not include the stream runs or the stream RTL, and have not been measured again
+since.
 The four-state builds run in Icarus and write no coverage data, so they are not merged.
 
 .. list-table::
@@ -1510,7 +1512,9 @@ The layout run is not part of ``make ci``.
 The formal proofs cover the small sizes named above only, and ``occ_pulses``,
 ``seq_exit`` and ``seq_response`` are bounded. No proof covers a diagnostic re-run
 session apart from the MISR property of ``mask_misr``.
-``bdf_ssn`` is not yet instantiated in the top level, and no test of ``make test`` runs
-the stream node, the link or the wrapper or their bound checkers and cover points yet.
+Three stream cover points are not hit by any run: ``u_ssn_cover.cover_tx_word_every_cycle``,
+``u_ssn_cover.cover_rx_word_while_emptying`` and ``u_ssn_cover.cover_rx_emptying_restart``.
+Only the two-die bench runs ``ssn_clk``, so no other bench can reach them, and
+``make coverage`` fails on them until a stream test does.
 ``async_fifo`` models each synchronizer as a plain two-flop delay and does not cover
 metastability.

@@ -334,6 +334,17 @@ limit and the APB reset rule were added, which add a few gates.
   the enable empties both FIFOs, so a tester that disables an idle stream sees no
   effect. `node_disable_strict` in `dv/units/ssn_node` is a strict expected failure on
   every build until this is fixed.
+- The coverage figures above were measured before streaming scan was added. With the
+  stream runs merged, three stream cover points are missed (`cover_tx_word_every_cycle`,
+  `cover_rx_word_while_emptying` and `cover_rx_emptying_restart` of `u_ssn_cover`),
+  because no stream test takes transmit words in two cycles in a row with packets of one
+  cycle, drops a receive word in an emptying, or starts an emptying that waits for the
+  previous answer to fall. `make coverage` fails on them. Only the two-die bench runs `ssn_clk`, so the points can only come from
+  `dv/top/test_stream.py`.
+- The strict expected failures of `dv/top/test_stream.py` pass on the present design
+  (`StreamPinsAfterAbortTest`, and the assertion checks of `stream_small_wait`,
+  `stream_small_pins` and `stream_narrow_raw`), so `make test` reports them as
+  `XPASS(strict)` failures until their marks are removed.
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
   This tree took 39 min 28 s on eight cores, and before memory BIST the two-core run
   took 119 min 36 s under load. The two-core run of this tree has not been timed. The large build's compile and simulation set the length of `make test`.
