@@ -1012,7 +1012,7 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
      - Two register files see the same traffic, except that every write under the lock
        other than the full ABORT key may carry any address, data and strobes in the
        second copy. Every output of the two copies stays equal.
-     - ``abc pdr``
+     - ``abc scorr -F 3; pdr``
      - unbounded
    * - ``bridge_once``
      - ``bdf_jtag_bridge`` and its halves; 2 segments
@@ -1162,6 +1162,18 @@ shared machine, and ``regfile_answer`` took 2 s of its 300 s limit. With ``mbist
 and ``bira`` added, the clean-clone ``.ci/run`` of the memory BIST tree ran all thirteen
 in 253 s, ``mbist_bus`` and ``bira`` in 3 s and 2 s, and ``dv/formal/run.py --faults F15
 F16 F17`` caught the three new fault rows.
+
+In ``lock``, busy may rise only in the cycle after the START pulse and may fall in any
+cycle. The wrapper builds this rule into the busy input (a free input gated by the
+START pulse or busy of the cycle before) instead of assuming it, which allows exactly
+the same busy traces. ABC folds an assumption into a flop that records a violation, and
+from such a state the two lock flops can differ, so no register pair could be shown
+equal by induction. Without the assumption, ``scorr`` merges the registers that the two
+copies hold equal, and ``pdr`` proves what is left. On the shared machine,
+``dv/formal/run.py -j 2 lock`` passed in 162 s (168 s of processor time), of which the
+Yosys steps took about 125 s and ABC 35 s. With the assumption and ``abc pdr`` alone, the
+same proof took 608 s of processor time there, 487 s of it in ``pdr``, which had to learn
+the equality of every register pair of the two copies one by one.
 
 The time of ``bridge_answer`` depends strongly on the machine's load. It ran into a limit
 of 300 s on two jobs beside a layout run, so its limit is 600 s.

@@ -17,7 +17,7 @@ module bdf_lock_formal (
     input logic [31:0] bridge_req_wdata,
     input logic [15:0] bridge_addr_other,
     input logic [31:0] bridge_wdata_other,
-    input logic        seq_busy,
+    input logic        seq_busy_free,
     input logic        seq_test_mode,
     input logic        seq_tap_started,
     input logic        seq_rst_req,
@@ -64,13 +64,18 @@ module bdf_lock_formal (
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Track the lock at the ports, from the START pulse until busy falls
-  logic start_seen_q;
-  logic [1:0] start;
-  wire locked = seq_busy || start[0] || start_seen_q;
-
   logic start_past_q;
   logic busy_past_q;
+  logic [1:0] start;
+
+  // Let busy rise only in the cycle after the START pulse. Building the rule into the
+  // input, rather than assuming it, leaves no constraint to fold, so ABC scorr can merge
+  // the registers that the two copies hold equal.
+  wire seq_busy = seq_busy_free && (busy_past_q || start_past_q);
+
+  // Track the lock at the ports, from the START pulse until busy falls
+  logic start_seen_q;
+  wire locked = seq_busy || start[0] || start_seen_q;
 
   always_ff @(posedge clk) begin
     start_past_q <= rst_n && start[0];
@@ -354,13 +359,6 @@ module bdf_lock_formal (
       rf_ssn_packet_m1,
       rf_ssn_offset
     });
-  end
-
-  // The sequencer raises busy in the cycle after the START pulse
-  always @(posedge clk) begin
-    if (!busy_past_q && seq_busy) begin
-      assume (start_past_q);
-    end
   end
 
   // A write under the lock changes nothing, so the copies never differ

@@ -3,7 +3,7 @@ timeout 300
 mode prove
 
 [engines]
-abc pdr
+abc scorr -F 3; pdr
 
 [script]
 read_slang -D FORMAL -I . --top bdf_lock_formal bdf_ram_1p.v bdf_apb_slave.v bdf_regfile.v bdf_regfile_sessions.v bdf_regfile_tables.v bdf_regfile_results.v bdf_regfile_golden.v bdf_regfile_mem.v bdf_regfile_stream.v bdf_lock_formal.sv
