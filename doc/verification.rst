@@ -286,6 +286,16 @@ same pulses, counted from the first, as in the stream run.
        FIFO and more in every packet on the bus until START is accepted, and code 20
        after words sent in pin mode overran the FIFO (``STICKY`` bit 7 alone), with the
        flag cleared by the node enable
+   * - ``StreamEmptyingTest``
+     - ``stream_small``
+     - a re-run at ``PACKET_CYCLES`` 1 that fills the transmit FIFO (8 words put) while
+       the tester withholds the sync, then every raw word in order after the sync, the
+       first 8 in consecutive packets; stale words in every packet up to START and in
+       every packet written up to ``S`` + 5, then a top-up run on the tester
+       schedule with the model's records; the node enable cleared and START (refused with
+       code 22) written 0 to 12 cycles later, each with ``STREAM_STATUS`` and
+       ``STREAM_RX_COUNT`` zero, then a whole top-up run with the model's records and
+       pulses
    * - ``StreamWaitAbortTest``
      - ``stream_small``
      - ABORT and timeout in a load wait, a tester that stops sending ended by the
@@ -1486,9 +1496,5 @@ The layout run is not part of ``make ci``.
 The formal proofs cover the small sizes named above only, and ``occ_pulses``,
 ``seq_exit`` and ``seq_response`` are bounded. No proof covers a diagnostic re-run
 session apart from the MISR property of ``mask_misr``.
-Three stream cover points are not hit by any run: ``u_ssn_cover.cover_tx_word_every_cycle``,
-``u_ssn_cover.cover_rx_word_while_emptying`` and ``u_ssn_cover.cover_rx_emptying_restart``.
-Only the two-die bench runs ``ssn_clk``, so no other bench can reach them, and
-``make coverage`` fails on them until a stream test does.
 ``async_fifo`` models each synchronizer as a plain two-flop delay and does not cover
 metastability.

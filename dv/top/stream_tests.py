@@ -201,6 +201,12 @@ class StreamTest(uvm_test):
     async def enable_stream(self, configs, packet_cycles):
         """Enable the nodes of both dies and sync the stream. configs holds one StreamConfig
         per die, None for a die whose node stays off. Returns the monitors of the out parts."""
+        await self.enable_nodes(configs, packet_cycles)
+        return await self.sync_stream(configs, packet_cycles)
+
+    async def enable_nodes(self, configs, packet_cycles):
+        """Enable the nodes with every lane low and no sync, so that they pass the bus
+        through until sync_stream."""
         await self.disable_nodes()
         for index, config in enumerate(configs):
             if config is None:
@@ -217,6 +223,9 @@ class StreamTest(uvm_test):
             else:
                 raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
         await Timer(8 * PERIOD_PS, unit="ps")
+
+    async def sync_stream(self, configs, packet_cycles):
+        """Send the sync cycle to enabled nodes. Returns the monitors of the out parts."""
         packet_format = self.packet_format(packet_cycles)
         monitors = {}
         for index, config in enumerate(configs):
@@ -961,6 +970,171 @@ class StreamPinsAfterAbortTest(AbortScenarios):
             self.expect(not any(value for _, value in changes), f"{label}: {name} changed to "
                         f"{changes[:3]} (edge, value) in mission mode, STREAM_CTRL cleared at "
                         f"edge {transfer.complete_edge}")
+
+
+# Emptying handshakes and a held transmit FIFO
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamEmptyingTest(StreamTest):
+    """Raw words piled up in the transmit FIFO before the sync, receive words that reach
+    the node while START empties the receive FIFO, and START right after the node enable
+    falls."""
+
+    # Last write edge after S of a stale word. The emptying request and its answer cross
+    # three two-flop synchronizers before the write side takes words again, so a word
+    # written by S + 5 is still emptied or dropped.
+    STALE_LAST_WRITE = 5
+    STALE_HELD = 8
+    LONGEST_EMPTYING = 12
+
+    async def scenario(self):
+        await self.raw_before_sync()
+        await self.words_across_start()
+        await self.start_after_disable()
+
+    def topup_run(self, patterns=3):
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, patterns, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        return run, sessions
+
+    def stale_words(self, count):
+        return [self.rng.getrandbits(self.channels) for _ in range(count)]
+
+    async def raw_before_sync(self):
+        """A re-run at 1-cycle packets fills the transmit FIFO while the tester withholds
+        the sync, and the node then sends a raw word in every packet."""
+        label = "raw words before the sync"
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = self.rerun_sessions()
+        config = transmit_only(packet_cycles=1)
+        plan = self.plan(0, run, sessions, config)
+        await self.enable_nodes([config, None], 1)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+
+        # Wait for the raw unload to fill the transmit FIFO and stop
+        apb = self.die(0).apb
+        pushed = 0
+        for _ in range(self.run_cycles(run, sessions, config) // POLL_CYCLES):
+            pushed = await apb.read(regs.STREAM_TX_COUNT)
+            if pushed >= stream.TX_DEPTH:
+                break
+            await Timer(POLL_CYCLES * PERIOD_PS, unit="ps")
+        await Timer(4 * POLL_CYCLES * PERIOD_PS, unit="ps")
+        pushed = await apb.read(regs.STREAM_TX_COUNT)
+        self.expect(pushed == stream.TX_DEPTH, f"{label}: {pushed} raw words put before the "
+                    f"sync, expected the transmit FIFO's {stream.TX_DEPTH}")
+        self.progress(f"{label}: {pushed} raw words held, sending the sync")
+
+        # Sync and let the node drain the FIFO one word per packet
+        monitors = await self.sync_stream([config, None], 1)
+        await self.wait_idle(0, self.run_cycles(run, sessions, config))
+        await Timer(TX_DRAIN_PACKETS * PERIOD_PS, unit="ps")
+        expected = self.check_raw(plan, monitors[0], label)
+        first = monitors[0].packets[:stream.TX_DEPTH]
+        self.expect(first == list(range(first[0], first[0] + len(first))) if first else False,
+                    f"{label}: the held words left in packets {first}, not one per packet")
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=0, tx=len(expected))
+
+    async def words_across_start(self):
+        """Stale words in every packet up to and just after START, and then the run's own
+        words on the tester schedule."""
+        label = "words across START"
+        run, sessions = self.topup_run()
+        plan = self.plan(0, run, sessions, receive_only())
+        await self.enable_stream([plan.config, None], 1)
+        await self.program(0, run, sessions)
+        field = stream.Field.of(plan.config, self.channels)
+        builder = self.env.bus.builder
+
+        # Keep a stale word in every packet until START is accepted
+        started = cocotb.start_soon(self.start(plan))
+        stale = 0
+        while not started.done():
+            packet = self.env.next_packet(lead_cycles=1)
+            if packet not in builder.packets:
+                builder.put(packet, field, self.stale_words(1)[0])
+                stale += 1
+            await Timer(PERIOD_PS, unit="ps")
+        await started
+
+        # Go on with stale words while the emptying runs
+        write_edge = self.env.write_edge(0, field, self.env.bus.format, plan.start_edge)
+        packet = self.env.next_packet(lead_cycles=1)
+        late = []
+        while write_edge(packet) <= self.STALE_LAST_WRITE:
+            if packet not in builder.packets:
+                builder.put(packet, field, self.stale_words(1)[0])
+                late.append(write_edge(packet))
+            packet += 1
+        self.progress(f"{label}: {stale} stale words up to START at edge {plan.start_edge}, "
+                      f"{len(late)} after it written at S + {late}")
+        self.expect(late, f"{label}: no stale word could be sent after START")
+
+        last_stale = max(builder.packets)
+        words = stream.topup_words(self.model, run, sessions)
+        self.schedule(plan, words, self.take_edges(plan))
+        self.expect(plan.packets[0] > last_stale, f"{label}: the first word of the run shares "
+                    f"packet {plan.packets[0]} with a stale one")
+        await self.wait_idle(0, self.run_cycles(run, sessions, plan.config))
+        self.check_pulses(plan, label)
+        self.check_run_edges(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(words))
+
+    async def start_after_disable(self):
+        """Words held in the receive FIFO, then the node enable cleared and START written
+        soon after, so that the refused START empties the FIFO again while the emptying of
+        the disable ends."""
+        label = "START after the node disable"
+        run, sessions = self.topup_run()
+        config = receive_only()
+        await self.enable_stream([config, None], 1)
+        await self.program(0, run, sessions)
+        field = stream.Field.of(config, self.channels)
+        first = self.env.next_packet()
+        self.env.bus.builder.put_schedule(field, range(first, first + self.STALE_HELD),
+                                          self.stale_words(self.STALE_HELD))
+        await Timer((self.STALE_HELD + 16) * PERIOD_PS, unit="ps")
+
+        # Clear the node enable and write START after a few cycles, at every gap up to the
+        # longest emptying, with the node enabled again in between
+        apb = self.die(0).apb
+        disabled = replace(config, node_enable=0)
+        for gap in range(self.LONGEST_EMPTYING + 1):
+            if gap:
+                await apb.write(regs.STREAM_CTRL, config.ctrl_word())
+                await Timer(16 * PERIOD_PS, unit="ps")
+            refused = self.plan(0, run, sessions, disabled)
+            self.expect(refused.result.error_code == config_check.STREAM_RX_OFF, f"{label}: "
+                        f"the model gives code {refused.result.error_code}")
+            transfer = await apb.write(regs.STREAM_CTRL, disabled.ctrl_word())
+            self.expect(not transfer.pslverr, f"{label}: the node disable was refused")
+            if gap:
+                await Timer(gap * PERIOD_PS, unit="ps")
+            await self.start(refused)
+            await self.wait_idle(0, 1024)
+            await self.check_results(refused, f"{label}, {gap} cycles")
+            status = await apb.read(regs.STREAM_STATUS)
+            self.expect(status == 0, f"{label}: STREAM_STATUS {status:#x} with the node off")
+            count = await apb.read(regs.STREAM_RX_COUNT)
+            self.expect(count == 0, f"{label}: STREAM_RX_COUNT {count} after the refused START")
+        self.progress(f"{label}: START refused at gaps of 0 to {self.LONGEST_EMPTYING} cycles "
+                      "after the node disable")
+
+        # The next run finds the receive FIFO empty
+        label = "run after the refused START"
+        plan = self.plan(0, run, sessions, config)
+        edges = {0: self.take_edges(plan)}
+        await self.enable_stream([config, None], 1)
+        await self.run_plans([plan], label, take_edges=edges)
+        self.check_pulses(plan, label)
+        self.check_run_edges(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(plan.words))
 
 
 # Configuration and registers

@@ -20,7 +20,7 @@ GROUPS = {
     "stream_small_topup": ("stream_small", ["StreamTopUpTest"]),
     "stream_small_config": ("stream_small", ["StreamConfigTest", "StreamRegisterTest"]),
     "stream_small_abort": ("stream_small", ["StreamInitAbortTest"]),
-    "stream_small_stale": ("stream_small", ["StreamStaleWordsTest"]),
+    "stream_small_stale": ("stream_small", ["StreamStaleWordsTest", "StreamEmptyingTest"]),
     "stream_small_reset": ("stream_small", ["StreamResetTest"]),
     "stream_small_wait": ("stream_small", ["StreamWaitAbortTest"]),
     "stream_small_pins": ("stream_small", ["StreamPinsAfterAbortTest"]),

@@ -316,6 +316,11 @@ limit and the APB reset rule were added, which add a few gates.
   the X sources with random values. An abort during a re-run's capture window is tested
   in the sequencer unit bench only, and the re-run's `cut_si` comparison with the
   original run runs on the odd-groups and reduced large builds, not on the small build.
+- The specification bounds the receive FIFO's emptying after START only from above (12
+  cycles), not from below. `StreamEmptyingTest` sends stale words written up to `S` + 5
+  and relies on the request and its answer crossing three two-flop synchronizers before
+  the write side takes words again. The cover points of a word during the emptying and
+  of a restarted emptying are hit by that test on die 0 only.
 - The coverage report holds only the small build to the 90% figure. The large and sweep
   builds run a smoke test each and reach 68% to 87% of the lines on their own.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
