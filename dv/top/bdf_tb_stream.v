@@ -102,6 +102,7 @@ module bdf_tb_stream #(
 
   // Die 0 takes the bus from the tester
   bdf_tb_top #(
+      .SSN_CLK_PORT    (1),
       .NUM_CHAINS      (NUM_CHAINS),
       .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
       .NUM_CHANNELS    (NUM_CHANNELS),
@@ -187,6 +188,7 @@ module bdf_tb_stream #(
 
   // Die 1 takes the bus from die 0 and returns it to the tester
   bdf_tb_top #(
+      .SSN_CLK_PORT    (1),
       .NUM_CHAINS      (NUM_CHAINS),
       .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
       .NUM_CHANNELS    (NUM_CHANNELS),

@@ -14,6 +14,7 @@ module bdf_tb_top #(
     parameter integer NUM_TP_OBS    = 16,
     parameter integer CPU_IN_CUT    = 0,
     parameter integer SSN_WIDTH     = 8,
+    parameter integer SSN_CLK_PORT  = 0,
 
     parameter integer         NUM_MEMS         = 4,
     parameter integer         MBIST_ADDR_WIDTH = 12,
@@ -74,6 +75,7 @@ module bdf_tb_top #(
     output wire       irq,
     output wire [7:0] x_src,
 
+    input  wire                 ssn_clk,
     input  wire [SSN_WIDTH-1:0] ssn_data_in,
     output wire [SSN_WIDTH-1:0] ssn_data_out,
 
@@ -115,12 +117,12 @@ module bdf_tb_top #(
   assign tb_clk = clk & tb_clocks_on;
   assign tb_tck = tck & tb_clocks_on;
 
-  // Run the stream clock from clk in pin mode
+  // Run the stream clock from clk unless the bench drives ssn_clk
   // In simulation a flop with an asynchronous reset takes the reset only at an edge of
   // the reset or of its clock. A stopped ssn_clk would leave the node's flops at their
   // random start values when rst_n starts low, and a random overrun flag would then
   // reach STICKY. On silicon the reset is a level, so ssn_clk may stay stopped.
-  assign tb_ssn_clk = tb_clk;
+  assign tb_ssn_clk = (SSN_CLK_PORT != 0) ? (ssn_clk & tb_clocks_on) : tb_clk;
 
   // Step the X source on the falling edge
   // The CUT clocks rise with clk, so x_src is stable at every capture edge.
