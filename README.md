@@ -175,18 +175,21 @@ build is compiled once for every test that uses it (Parallel runs in the verific
 document).
 
 The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
-eight-core machine. The eight-core run is of this tree, with a gate-level simulation
-beside it for its first ten minutes and the machine otherwise quiet. The four-core and
+eight-core machine. The eight-core run is of the tree before streaming scan and the
+large memory group were added, with a gate-level simulation beside it for its first ten
+minutes and the machine otherwise quiet. A clean-clone run of this tree on eight cores,
+beside a layout run at the lowest priority, was still in `make test` after 45 minutes,
+so this tree's times are not given. The four-core and
 two-core runs were pinned with `taskset`, before memory BIST was
 added, while other jobs kept the load average between 15 and 45. The `large` group of
 `dv/top/test_top.py` sets the length of `make test`. The two-core run of this tree has
 not been timed.
 
-| Target | What it runs | Eight cores, this tree | Four cores, before memory BIST | Two cores, before memory BIST |
+| Target | What it runs | Eight cores, before streaming scan | Four cores, before memory BIST | Two cores, before memory BIST |
 | --- | --- | --- | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and the collar | under 1 min with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters (480 tests) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters (565 tests in this tree, 480 in the timed tree) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | about 15 s | about 15 s |
 | `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 23 s | 3 min 17 s | 3 min 45 s |
 | `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 9 min (7 min 48 s for the rows, 69 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
@@ -218,9 +221,9 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
-| RTL line / branch coverage, every build merged | at least 90% | 100.0% (416 of 416) / 99.7% (614 of 616) | `make coverage` |
-| Cover points of the test plan, memory BIST included | every point hit | 123 of 123 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 13 of 13 pass | `make formal` |
+| RTL line / branch coverage, every build merged | at least 90% | 100.0% (416 of 416) / 99.7% (614 of 616) before streaming scan was added, not measured since (the stream units alone reach 100% / 100% in the stream runs) | `make coverage` |
+| Cover points of the test plan, memory BIST and streaming included | every point hit | 123 of 123 before streaming scan was added; the 24 stream points were each seen hit in the stream runs, and the 147 have not been measured in one run | `make coverage` |
+| Formal proofs at small sizes | every proof passes | 15 proofs: 14 passed in one run on a loaded machine, where `lock` timed out, and `lock` passed alone in 162 s after its wrapper was reworked | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
 | Mutants, 50 one-line faults (10 of them in the memory BIST units, 10 in the streaming units) | killed or proved equivalent, at most two waived | 42 killed, 6 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
@@ -231,7 +234,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall | met | `make test` (`StreamTopUpTest`) |
-| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 40 of 40 pass | `make test` (`dv/top/test_stream.py`) |
+| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 28 of 28 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
