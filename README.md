@@ -177,9 +177,9 @@ document).
 The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
 eight-core machine. The eight-core run is of the tree before streaming scan and the
 large memory group were added, with a gate-level simulation beside it for its first ten
-minutes and the machine otherwise quiet. A clean-clone run of this tree on eight cores,
-beside a layout run at the lowest priority, was still in `make test` after 45 minutes,
-so this tree's times are not given. The four-core and
+minutes and the machine otherwise quiet. The full `.ci/run` of this tree has not been
+timed. On eight cores, beside a layout run at the lowest priority, its `make test`
+reached 99% of its tests in 40 minutes. The four-core and
 two-core runs were pinned with `taskset`, before memory BIST was
 added, while other jobs kept the load average between 15 and 45. The `large` group of
 `dv/top/test_top.py` sets the length of `make test`. The two-core run of this tree has
