@@ -7,7 +7,6 @@ from dataclasses import replace
 import cocotb
 import pyuvm
 from cocotb.triggers import Combine, FallingEdge, RisingEdge, Timer
-from pyuvm import uvm_test
 
 from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
@@ -15,6 +14,7 @@ from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, RunResult
 from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
+from dv.top.checked_test import CheckedTest
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
 SIM_TIMEOUT_MS = 40
@@ -78,10 +78,11 @@ class RunPlan:
         self.packets = []
 
 
-class StreamTest(uvm_test):
+class StreamTest(CheckedTest):
     """Brings both dies out of reset and runs the scenario of a subclass."""
 
     def build_phase(self):
+        super().build_phase()
         self.build = STREAM_BUILDS[cocotb.plusargs["bdf_build"]]
         self.params = self.build.params()
         self.env = StreamEnv("env", self)
@@ -92,7 +93,6 @@ class StreamTest(uvm_test):
         self.cut_model = SweepCutAdapter(sweep)
         self.model = LbistModel({**p, **self.cut_model.model_params()})
         self.rng = random.Random(zlib.crc32(type(self).__name__.encode()))
-        self.failures = []
         self.channels = p["NUM_CHANNELS"]
         self.width = p["SSN_WIDTH"]
         self.last_results = {}
@@ -109,26 +109,8 @@ class StreamTest(uvm_test):
         self.progress(f"{type(self).__name__} finished with {len(self.failures)} failures")
         self.drop_objection()
 
-    def check_phase(self):
-        assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[0]}"
-
     async def scenario(self):
         raise NotImplementedError
-
-    # Reporting
-
-    def progress(self, message):
-        self.logger.info(message)
-
-    def fail(self, message):
-        if len(self.failures) < 40:
-            self.logger.error(message)
-        self.failures.append(message)
-
-    def expect(self, condition, message):
-        if not condition:
-            self.fail(message)
-        return condition
 
     # Configuration
 

@@ -10,7 +10,7 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly
-from pyuvm import ConfigDB, uvm_test
+from pyuvm import ConfigDB
 
 from dv.common.runner import build_root
 from dv.model import config_check, regs, solver, timeline
@@ -19,6 +19,7 @@ from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, XInMisrError
 from dv.model.regs import Globals, Session
 from dv.top.builds import BUILDS, X_HELD
+from dv.top.checked_test import CheckedTest
 from dv.top.run_check import RunChecker, RunPlan, SessionPlan, locate
 from dv.top.tb_env import (
     CLOCK_PERIOD_PS,
@@ -67,10 +68,11 @@ def replace_file(path, text):
     os.replace(temporary, path)
 
 
-class BdfTest(uvm_test):
+class BdfTest(CheckedTest):
     """Brings the block out of reset and runs the scenario of a subclass."""
 
     def build_phase(self):
+        super().build_phase()
         self.build = BUILDS[cocotb.plusargs["bdf_build"]]
         self.params = self.build.params()
         ConfigDB().set(None, "*", "PARAMS", self.params)
@@ -85,7 +87,6 @@ class BdfTest(uvm_test):
             self.cut_model = SweepCutAdapter(sweep)
         self.model = LbistModel({**p, **self.cut_model.model_params()})
         self.rng = random.Random(zlib.crc32(type(self).__name__.encode()))
-        self.failures = []
         self.checker = None
         self.mapped_cache = None
 
@@ -99,9 +100,6 @@ class BdfTest(uvm_test):
         await self.scenario()
         self.progress(f"{type(self).__name__} finished with {len(self.failures)} failures")
         self.drop_objection()
-
-    def check_phase(self):
-        assert not self.failures, f"{len(self.failures)} failures, first: {self.failures[0]}"
 
     async def scenario(self):
         raise NotImplementedError
@@ -118,21 +116,6 @@ class BdfTest(uvm_test):
                 raise ValueError(f"the reference CUT needs {name} = {value}, the {self.build.name} "
                                  f"build has {self.params[name]}")
         return adapter
-
-    # Reporting
-
-    def progress(self, message):
-        self.logger.info(message)
-
-    def fail(self, message):
-        if len(self.failures) < 40:
-            self.logger.error(message)
-        self.failures.append(message)
-
-    def expect(self, condition, message):
-        if not condition:
-            self.fail(message)
-        return condition
 
     # Configuration
 
