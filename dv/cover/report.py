@@ -26,7 +26,8 @@ CODE_TYPES = ("line", "branch")
 KIND_NAMES = {"line": "lines", "branch": "branches"}
 
 # Top-level builds of the small file list, which the small figure merges
-SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small", "small_pipe2", "stream_small")
+SMALL_BUILDS = ("small", "small_cpu", "unequal", "rerun_small", "small_pipe2", "stream_small",
+                "stream_small8")
 
 # Instance names of the bound cover modules and checkers
 CHECKER_INSTANCE = re.compile(r"u_\w+_(?:cover|checker)")

@@ -77,6 +77,9 @@ PARAMETER_NAMES = (
     "NUM_SESSIONS", "NUM_SEEDS", "GOLDEN_DEPTH", "NUM_TP_CTRL", "NUM_TP_OBS",
 )
 
+# Parameters that a file list may leave to the block's default
+OPTIONAL_NAMES = ("SSN_WIDTH",)
+
 
 @dataclass(frozen=True)
 class Build:
@@ -118,7 +121,8 @@ class Build:
     def params(self):
         """Block parameters as integers, as the model takes them."""
         parameters = self.sources()[2]
-        values = {name: int(parameters[name]) for name in PARAMETER_NAMES if name in parameters}
+        values = {name: int(parameters[name]) for name in PARAMETER_NAMES + OPTIONAL_NAMES
+                  if name in parameters}
         values.update(self.overrides)
         missing = [name for name in PARAMETER_NAMES if name not in values]
         if missing:
@@ -265,6 +269,7 @@ BUILDS = {
 
 # Two-die streaming scan builds, with short chains and one memory per die. The small build
 # runs its bus at 32 lanes and the narrow build at one, the two ends of the SSN_WIDTH range.
+# The small8 build keeps the 8 lanes that the small file list ships with.
 STREAM_TOPLEVEL = "bdf_tb_stream"
 STREAM_SOURCES = [REPO_ROOT / "dv" / "top" / "bdf_tb_stream.v"]
 
@@ -272,6 +277,8 @@ STREAM_BUILDS = {
     build.name: build
     for build in [
         Build("stream_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16, SSN_WIDTH=32),
+              memories=ONE_MEMORY),
+        Build("stream_small8", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16),
               memories=ONE_MEMORY),
         Build("stream_narrow", "rtl/bdf_lbist.f",
               dict(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_CHANNELS=2, NUM_DOMAINS=2, PRPG_WIDTH=16,

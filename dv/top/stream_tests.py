@@ -64,6 +64,18 @@ def mixed_layout(channels, width):
         packet_cycles
 
 
+def spanning_layouts(channels, width):
+    """Die 1 receives and die 0 transmits right after it, with the first bus cycle ending
+    inside die 1's in part and then inside die 0's out part."""
+    part = channels + 1
+    split = part // 2
+    packet_cycles = -(-(width + 2 * part - split) // width)
+    return [([transmit_only(width - split + part, packet_cycles),
+              receive_only(width - split, packet_cycles)], packet_cycles),
+            ([transmit_only(width - split, packet_cycles),
+              receive_only(width - split - part, packet_cycles)], packet_cycles)]
+
+
 class RunPlan:
     """What one die runs and what the model expects of it."""
 
@@ -313,6 +325,34 @@ class StreamTest(uvm_test):
         self.last_results[plan.die] = result
         return records
 
+    async def refused(self, label, run, sessions, config, packet_cycles, die_index=0):
+        """A refused START: no test entry, and irq within the check's bound."""
+        run = replace(run, irq_en=regs.STICKY_CONFIG_ERROR)
+        config.packet_cycles = packet_cycles
+        plan = self.plan(die_index, run, sessions, config)
+        code = plan.result.error_code
+        if not self.expect(code != 0, f"{label}: the model accepts the run"):
+            return
+        die = self.die(die_index)
+        await self.disable_nodes()
+        await die.apb.write_all(regs.stream_writes(config))
+        await self.program(die_index, run, sessions)
+        await self.start(plan)
+        await self.wait_idle(die_index, 1024)
+        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
+        entered = die.logs["cut_test_mode"].high_since(die.clock.edge_time(plan.start_edge))
+        self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
+
+        # The check ends before the test entry edge, and irq follows STICKY one edge later
+        rises = die.logs["irq"].bit_rises(0, plan.start_edge)
+        limit = plan.start_edge + config_check.stream_check_cycles(self.params) + 2
+        self.expect(rises and rises[0] <= limit, f"{label}: irq rose at {rises[:1]}, START at "
+                    f"{plan.start_edge}, limit {limit}")
+        self.progress(f"{label}: code {code} in session {plan.result.error_session}, irq after "
+                      f"{rises[0] - plan.start_edge if rises else '-'} cycles")
+        await self.check_results(plan, label)
+        await die.apb.write(regs.IRQ_EN, 0)
+
     async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
         apb = self.die(plan.die).apb
         status = await apb.read(regs.STREAM_STATUS)
@@ -470,7 +510,8 @@ class StreamTest(uvm_test):
 class StreamTopUpTest(StreamTest):
     """Long top-up sessions on both dies at once, at every DIV that the bandwidth rule
     accepts, signed against the model with no overrun or stall, and run again in pin mode
-    with the same signatures and pulses."""
+    with the same signatures and pulses. Then START refused on each die at every DIV with
+    the shortest packet that the rule refuses."""
 
     LONG_PATTERNS = 240
     PATTERNS = 32
@@ -485,19 +526,48 @@ class StreamTopUpTest(StreamTest):
         for div_sel in divs:
             patterns = self.LONG_PATTERNS if div_sel == divs[0] else self.PATTERNS
             await self.both_dies(div_sel, patterns)
+        await self.bandwidth_refusals()
+
+    def layout_passes(self, div_sel, packet_cycles=None):
+        """Both dies' top-up sessions pass the bandwidth rule at a DIV select, at the packet
+        of the top-up layout or a longer one."""
+        configs, layout_cycles = topup_layout(self.channels, self.width)
+        run = Globals(sessions=1, div_sel=div_sel, timeout=1)
+        session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
+                          **FOUR_SLOTS)
+        configs = [replace(config, packet_cycles=packet_cycles or layout_cycles)
+                   for config in configs]
+        return all(config_check.bandwidth_ok(run, session, config, self.params)
+                   and config_check.field_fits(config, self.params) for config in configs)
 
     def accepted_divs(self):
         """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
-        configs, packet_cycles = topup_layout(self.channels, self.width)
-        accepted = []
+        return [div_sel for div_sel in (0, 1, 2) if self.layout_passes(div_sel)]
+
+    async def bandwidth_refusals(self):
+        """START of the top-up layout refused with code 24 on each die, at every DIV with
+        the fewest PACKET_CYCLES that the bandwidth rule refuses."""
+        configs, layout_cycles = topup_layout(self.channels, self.width)
         for div_sel in (0, 1, 2):
-            run = Globals(sessions=1, div_sel=div_sel, timeout=1)
-            session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                              **FOUR_SLOTS)
-            if all(config_check.bandwidth_ok(run, session, config, self.params)
-                   and config_check.field_fits(config, self.params) for config in configs):
-                accepted.append(div_sel)
-        return accepted
+            div = regs.DIV_VALUES[div_sel]
+            refused = [cycles for cycles in range(layout_cycles, div + 2)
+                       if not self.layout_passes(div_sel, cycles)]
+            if not refused:
+                self.progress(f"DIV {div}: the bandwidth rule refuses no packet up to "
+                              f"{div + 1} cycles")
+                continue
+            packet_cycles = refused[0]
+            term = "PACKET_CYCLES above DIV" if packet_cycles > div else "pattern period"
+            run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
+            for die, config in enumerate(configs):
+                sessions = [self.topup(run, 2)]
+                label = f"top-up refused at DIV {div}, {packet_cycles}-cycle packets ({term}), " \
+                    f"die {die}"
+                config = replace(config, packet_cycles=packet_cycles)
+                code = self.plan(die, run, sessions, config).result.error_code
+                self.expect(code == config_check.STREAM_BANDWIDTH, f"{label}: the model gives "
+                            f"code {code}")
+                await self.refused(label, run, sessions, config, packet_cycles, die_index=die)
 
     async def both_dies(self, div_sel, patterns):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
@@ -581,7 +651,9 @@ class StreamTopUpTest(StreamTest):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamRerunTest(StreamTest):
-    """Raw unload of a re-run on die 0, alone and then beside a top-up session on die 1."""
+    """Raw unload of a re-run on die 0, alone and then beside a top-up session on die 1.
+    With +bdf_rerun_layout=spanning the parts beside each other cross a bus cycle boundary,
+    first inside die 1's in part and then inside die 0's out part."""
 
     async def scenario(self):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
@@ -599,8 +671,23 @@ class StreamRerunTest(StreamTest):
         await self.check_stream_status(plan, "re-run alone", rx=0, tx=len(expected))
         self.check_quiet_channels(plan, "re-run alone")
 
-        # Re-run on die 0 beside top-up on die 1
-        configs, packet_cycles = mixed_layout(self.channels, self.width)
+        for configs, packet_cycles in self.beside_layouts():
+            await self.beside_topup(run, sessions, configs, packet_cycles)
+
+    def beside_layouts(self):
+        layout = cocotb.plusargs.get("bdf_rerun_layout", "shared")
+        if layout == "spanning":
+            if self.width < self.channels + 1 + (self.channels + 1) // 2:
+                raise AssertionError(f"{self.width} lanes leave no room for the spanning layouts")
+            return spanning_layouts(self.channels, self.width)
+        if layout != "shared":
+            raise AssertionError(f"unknown +bdf_rerun_layout={layout}")
+        return [mixed_layout(self.channels, self.width)]
+
+    async def beside_topup(self, run, sessions, configs, packet_cycles):
+        """Re-run on die 0 beside top-up on die 1."""
+        label = f"re-run at bit {configs[0].offset} beside top-up at bit {configs[1].offset} " \
+            f"of {packet_cycles}-cycle packets"
         rerun = self.plan(0, run, sessions, configs[0])
         topup_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
         topup_sessions = [self.topup(topup_run, 16, checkpoint=4)]
@@ -608,17 +695,16 @@ class StreamRerunTest(StreamTest):
         topup = self.plan(1, topup_run, topup_sessions, configs[1])
         edges = {1: self.take_edges(topup)}
         monitors = await self.enable_stream(configs, packet_cycles)
-        await self.run_plans([rerun, topup], "re-run beside top-up", take_edges=edges)
+        await self.run_plans([rerun, topup], label, take_edges=edges)
         await Timer(64 * PERIOD_PS, unit="ps")
-        expected = self.check_raw(rerun, monitors[0], "re-run beside top-up")
-        await self.check_results(rerun, "re-run beside top-up, die 0")
-        await self.check_stream_status(rerun, "re-run beside top-up, die 0", tx=len(expected))
-        self.check_run_edges(rerun, "re-run beside top-up, die 0")
-        self.check_pulses(topup, "re-run beside top-up, die 1")
-        self.check_run_edges(topup, "re-run beside top-up, die 1")
-        await self.check_results(topup, "re-run beside top-up, die 1")
-        await self.check_stream_status(topup, "re-run beside top-up, die 1",
-                                       rx=len(topup.words))
+        expected = self.check_raw(rerun, monitors[0], label)
+        await self.check_results(rerun, f"{label}, die 0")
+        await self.check_stream_status(rerun, f"{label}, die 0", tx=len(expected))
+        self.check_run_edges(rerun, f"{label}, die 0")
+        self.check_pulses(topup, f"{label}, die 1")
+        self.check_run_edges(topup, f"{label}, die 1")
+        await self.check_results(topup, f"{label}, die 1")
+        await self.check_stream_status(topup, f"{label}, die 1", rx=len(topup.words))
 
 
 # Aborts
@@ -1174,33 +1260,6 @@ class StreamConfigTest(StreamTest):
         for label, case_run, sessions, config, packet_cycles in cases:
             await self.refused(label, case_run, sessions, config, packet_cycles)
 
-    async def refused(self, label, run, sessions, config, packet_cycles):
-        """A refused START: no test entry, and irq within the check's bound."""
-        run = replace(run, irq_en=regs.STICKY_CONFIG_ERROR)
-        config.packet_cycles = packet_cycles
-        plan = self.plan(0, run, sessions, config)
-        code = plan.result.error_code
-        if not self.expect(code != 0, f"{label}: the model accepts the run"):
-            return
-        die = self.die(0)
-        await self.disable_nodes()
-        await die.apb.write_all(regs.stream_writes(config))
-        await self.program(0, run, sessions)
-        await self.start(plan)
-        await self.wait_idle(0, 1024)
-        requests = die.logs["rst_req"].bit_rises(0, plan.start_edge)
-        entered = die.logs["cut_test_mode"].high_since(die.clock.edge_time(plan.start_edge))
-        self.expect(not requests and not entered, f"{label}: the refused run entered test mode")
-
-        # The check ends before the test entry edge, and irq follows STICKY one edge later
-        rises = die.logs["irq"].bit_rises(0, plan.start_edge)
-        limit = plan.start_edge + config_check.stream_check_cycles(self.params) + 2
-        self.expect(rises and rises[0] <= limit, f"{label}: irq rose at {rises[:1]}, START at "
-                    f"{plan.start_edge}, limit {limit}")
-        self.progress(f"{label}: code {code} in session {plan.result.error_session}, irq after "
-                      f"{rises[0] - plan.start_edge if rises else '-'} cycles")
-        await self.check_results(plan, label)
-        await die.apb.write(regs.IRQ_EN, 0)
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamRegisterTest(StreamTest):

@@ -28,8 +28,14 @@ GROUPS = {
     "stream_small_raw_reset": ("stream_small", ["StreamRawResetTest"]),
     "stream_small_field": ("stream_small", ["StreamFieldTest"]),
     "stream_small_first": ("stream_small", ["StreamFirstUseTest"]),
+    "stream_small8": ("stream_small8", ["StreamTopUpTest", "StreamRerunTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
+}
+
+# Plusargs that a group gives its tests beside the build and group names
+GROUP_PLUSARGS = {
+    "stream_small8": ["+bdf_rerun_layout=spanning"],
 }
 
 # Compile with one job on each pytest-xdist worker, because the workers already use every
@@ -105,7 +111,7 @@ def simulate(name, capfd):
             parameters=build.hdl_parameters(), defines=build.defines(),
             simulator=build.simulator, build_name=hdl_build, testcase=list(tests),
             plusargs=[f"+bdf_build={build.name}", f"+bdf_group={name}",
-                      f"+verilator+error+limit+{ERROR_LIMIT}"],
+                      f"+verilator+error+limit+{ERROR_LIMIT}"] + GROUP_PLUSARGS.get(name, []),
             build_args=list(build.build_args),
             verilator_seed=verilator_seed_for(TEST_MODULE, name), run_name=name)
     except (AssertionError, SystemExit, RuntimeError) as error:
