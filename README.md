@@ -189,7 +189,7 @@ not been timed.
 | --- | --- | --- | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and the collar | under 1 min with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters (565 tests in this tree, 480 in the timed tree) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters (568 tests in this tree, 480 in the timed tree) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | about 15 s | about 15 s |
 | `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 23 s | 3 min 17 s | 3 min 45 s |
 | `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 9 min (7 min 48 s for the rows, 69 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
@@ -233,8 +233,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Standard cells after synthesis, large / small build | none | 196,062 (and one SRAM macro) / 86,498, of which 108,206 / 45,505 are buffers | `make synth` |
 | Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
-| Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall | met | `make test` (`StreamTopUpTest`) |
-| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 28 of 28 pass | `make test` (`dv/top/test_stream.py`) |
+| Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
+| Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 31 of 31 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
@@ -354,12 +354,13 @@ limit and the APB reset rule were added, which add a few gates.
 - A transmit word that `bdf_ssn_node` takes at the last `ssn_clk` edge before its enable
   falls is sent only in part when its out part spans later bus cycles. The disable
   empties both FIFOs, so only that word is lost.
-- Stream mode is simulated on two-die benches of the small build at 32 lanes and of a
-  narrow configuration at one lane. The 8 lanes of the shipped builds and the large
-  build in stream mode are not simulated at the top level (the node bench covers 8
-  lanes, and the sequencer bench checks the large build's configuration codes). A run
-  started through the TAP and aborted by a TAP reset is not tested in stream mode, and
-  no memory session runs in stream mode.
+- Stream mode is simulated on two-die benches of the small build at 32 lanes and at its
+  shipped 8 lanes, and of a narrow configuration at one lane. At 8 lanes only the top-up
+  and re-run tests run (group `stream_small8`). The other stream tests run at 32 lanes,
+  and the field and long-packet tests also at one lane. The large build in stream mode is
+  not simulated at the top level (the sequencer bench checks its configuration codes). A
+  run started through the TAP and aborted by a TAP reset is not tested in stream mode,
+  and no memory session runs in stream mode.
 - The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
   without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
 - The layouts do not include the final streaming RTL. The small build was laid out on
