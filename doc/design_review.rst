@@ -224,8 +224,8 @@ limits, errors and mode changes, and budgets, against the rest of the plan.
        16. ``stream_config_check`` in ``dv/units/seq/test_seq_stream.py`` checks codes 19
        to 24 with random runs against the model. ``StreamTopUpTest`` checks the pulses
        and run edges of two dies against the pin-mode timeline at every accepted
-       ``DIV`` on the small build (8 lanes) and the reference configuration (32 lanes).
-       The large build itself is not simulated in stream mode.
+       ``DIV`` on the small build at 8 and 32 lanes, and the shortest refused packet at
+       each ``DIV`` at 8 lanes. The large build itself is not simulated in stream mode.
    * - ``ssn_clk`` and ``clk`` asynchronous with 100 ppm between them: a fixed tester
        schedule drifts by about 0.2 cycles per large-build pattern, so a long session
        either overruns the receive FIFO or starves the block.

@@ -264,15 +264,17 @@ same pulses, counted from the first, as in the stream run.
      - Builds
      - Checks
    * - ``StreamTopUpTest``
-     - ``stream_small``
+     - ``stream_small``, ``stream_small8``
      - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
        accepts for their shared packet, 240 patterns at ``DIV`` 2 and 32 at ``DIV`` 4 and
        8, no overrun and no wait, each run again in pin mode with equal records and
-       pulses
+       pulses, then at each ``DIV`` the shortest packet that the rule refuses (code 24)
+       on each die in turn
    * - ``StreamRerunTest``
-     - ``stream_small``
+     - ``stream_small``, ``stream_small8``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
-       the same packet, every raw word
+       the same packet, every raw word. At 8 lanes the packet has 2 cycles, and the bus
+       cycle boundary falls once inside die 1's in part and once inside die 0's out part
    * - ``StreamInitAbortTest``
      - ``stream_small``
      - ABORT and timeout in an INIT wait on a capture slot, each pending inside the window
@@ -351,11 +353,12 @@ same pulses, counted from the first, as in the stream run.
        lane, with die 0's node off
 
 The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
-and its bus at 32 lanes, and ``stream_narrow`` has 4 chains of 4 cells on 2 channels and
-one lane, so the two ends of the ``SSN_WIDTH`` range are simulated. Each has one memory
-per die. The 8 lanes of the small and large builds and the large build itself are not
-simulated here, and with 32 lanes two in parts of the small build always share one bus
-cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run at ``PACKET_CYCLES`` 1.
+and its bus at 32 lanes, ``stream_small8`` the same with the 8 lanes that the small build
+ships with, and ``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane, so
+the two ends of the ``SSN_WIDTH`` range are simulated. Each has one memory per die. The
+large build is not simulated here. With 32 lanes two in parts of the small build always
+share one bus cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run there at
+``PACKET_CYCLES`` 1, and the other tests run at 32 lanes only.
 ``dv/units/ssn_node`` covers the node at every width.
 
 Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
