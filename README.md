@@ -302,7 +302,10 @@ limit and the APB reset rule were added, which add a few gates.
   access that the register file finishes after a stray request from a partly reset
   handshake has fallen.
 - The formal wrappers repeat parts of the top-level port connections, because each
-  connects a different subset of units with its own tie-offs.
+  connects a different subset of units with its own tie-offs. The two-die stream
+  testbench (`dv/top/bdf_tb_stream.v`) repeats the parameter and port connections of its
+  two die instances, because the Python environment drives each die through ports of its
+  own.
 - The `bridge_answer` proof gives each request four free data bits, not a full word,
   because `abc pdr` did not finish with full words. The bridge never looks at the data.
 - The `seq_exit` proof runs to a depth of 160 cycles, down from 270 before the re-run
