@@ -13,8 +13,13 @@ from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, RunResult
+from dv.model.mbist import Collar, CollarConfig, MbistModel
 from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
+from dv.top.jtag_agent import (NUM_SIBS, STATUS_DONE, TCK_PERIOD_PS, IjtagPort, JtagDriver,
+                               Request, window_of)
+from dv.top.mbist_agent import MemoryPorts
+from dv.top.mbist_tests import MATS_PLUS, TEST, MbistTest, stuck
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
 SIM_TIMEOUT_MS = 40
@@ -1681,3 +1686,398 @@ class StreamLongPacketTest(FieldScenarios):
 
     async def scenario(self):
         await self.longest_packet()
+
+
+# TAP-started runs and memory sessions in stream mode
+
+
+class DiePins:
+    """One die's pins under the names of the one-die bench, for agents written for it."""
+
+    def __init__(self, dut, prefix):
+        self.__dict__.update(dut=dut, prefix=prefix)
+
+    def __getattr__(self, name):
+        return getattr(self.dut, self.prefix + name)
+
+
+class DieJtagDriver(JtagDriver):
+    """The JTAG driver on die 0's TAP pins."""
+
+    def start_of_simulation_phase(self):
+        self.dut = DiePins(cocotb.top, "d0_")
+
+
+class DieMemoryPorts(MemoryPorts):
+    """Fault tables of one die's testbench memories."""
+
+    def __init__(self, memories, die):
+        super().__init__(memories)
+        self.die = die
+
+    def sram(self, index):
+        return getattr(cocotb.top, f"u_die{self.die}").g_mem[index].u_sram
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamTapResetTest(AbortScenarios):
+    """Top-up runs on die 0 configured and started through the TAP and aborted by a TAP
+    reset, trst_n in a load wait and five TMS-high cycles in a lead-in INIT wait, while die 1
+    runs a top-up started over APB."""
+
+    SENT_INIT_WORDS = 3
+    WAIT_CYCLES = 32
+    NEIGHBOUR_PATTERNS = 32
+
+    def build_phase(self):
+        super().build_phase()
+        self.tap = DieJtagDriver("tap", self)
+
+    def connect_phase(self):
+        self.port = IjtagPort(self.tap)
+
+    def check_phase(self):
+        for message in self.tap.errors:
+            self.fail(f"TAP: {message}")
+        super().check_phase()
+
+    async def scenario(self):
+        await self.tap.start()
+        tck_cycles = TCK_PERIOD_PS // PERIOD_PS
+        self.progress(f"die 0: tck running at {TCK_PERIOD_PS / 1000:g} ns, {tck_cycles} clk "
+                      "cycles, trst_n released")
+        await self.tap_reset_run("trst_n", "load")
+        await self.tap_reset_run("tms", "init")
+
+    # Bridge accesses
+
+    async def bridge(self, write, addr, data=0):
+        """One access of die 0 through the SIB of its window, with only that SIB open so that
+        the scans stay short."""
+        sib, offset = window_of(addr)
+        if [index for index in range(NUM_SIBS) if self.port.open[index]] != [sib]:
+            await self.port.open_sibs({sib})
+        return await self.port.access(sib, Request(write, offset, data))
+
+    async def bridge_write_all(self, pairs, label):
+        for addr, data in pairs:
+            segment = await self.bridge(True, addr, data)
+            self.expect(segment.status == STATUS_DONE, f"{label}: bridge write of {data:#x} to "
+                        f"{addr:#06x} ended {segment.status_name}")
+
+    async def bridge_read(self, addr, label):
+        segment = await self.bridge(False, addr)
+        self.expect(segment.status == STATUS_DONE, f"{label}: bridge read of {addr:#06x} ended "
+                    f"{segment.status_name}")
+        return segment.data
+
+    async def enable_over_tap(self, configs, packet_cycles, label):
+        """enable_stream with die 0's stream registers written and read through SIB 8."""
+        await self.bridge_write_all([(regs.STREAM_CTRL, 0)], label)
+        await self.die(1).apb.write(regs.STREAM_CTRL, 0)
+        self.env.bus.stop_stream()
+        await Timer(8 * PERIOD_PS, unit="ps")
+        for config in configs:
+            config.packet_cycles = packet_cycles
+        await self.bridge_write_all(regs.stream_writes(configs[0]), label)
+        await self.die(1).apb.write_all(regs.stream_writes(configs[1]))
+        for index in range(2):
+            for _ in range(ENABLE_LIMIT):
+                if index == 0:
+                    status = await self.bridge_read(regs.STREAM_STATUS, label)
+                else:
+                    status = await self.die(index).apb.read(regs.STREAM_STATUS)
+                if status & regs.STREAM_NODE_ON:
+                    break
+            else:
+                raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
+        await Timer(8 * PERIOD_PS, unit="ps")
+        await self.sync_stream(configs, packet_cycles)
+
+    async def bridge_start(self, plan, label):
+        """START through SIB 0 while STATUS is polled over APB. Returns the edges between
+        which START was accepted: one before the last idle read completed, and the completion
+        of the first busy read."""
+        apb = self.die(plan.die).apb
+        reads = []
+
+        async def poll():
+            while True:
+                transfer = await apb.access(False, regs.STATUS)
+                reads.append(transfer)
+                if transfer.prdata & regs.STATUS_BUSY:
+                    return
+
+        poller = cocotb.start_soon(poll())
+        segment = await self.bridge(True, regs.CTRL, regs.START_KEY)
+        self.expect(segment.status == STATUS_DONE, f"{label}: START through the bridge ended "
+                    f"{segment.status_name}")
+        await poller
+        busy = reads[-1]
+        self.expect(busy.prdata & regs.STATUS_FROM_TAP, f"{label}: STATUS {busy.prdata:#x} of "
+                    "the run started through the bridge lacks bit 2")
+        earliest = reads[-2].complete_edge - 1 if len(reads) > 1 else 0
+        plan.start_edge = busy.complete_edge
+        return earliest, busy.complete_edge
+
+    # Scenario
+
+    def neighbour(self, config):
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        sessions = [self.topup(run, self.NEIGHBOUR_PATTERNS, checkpoint=8)]
+        self.with_goldens(run, sessions)
+        return self.plan(1, run, sessions, config)
+
+    async def tap_reset_run(self, kind, wait):
+        place = "a load wait" if wait == "load" else "a lead-in INIT wait"
+        label = f"{kind} TAP reset of die 0 in {place}"
+        configs, packet_cycles = topup_layout(self.channels, self.width)
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 3, checkpoint=1)]
+        self.with_goldens(run, sessions)
+        init = self.model.init_eff(run, sessions[0])
+        sent = init + self.WITHHELD_SLICE if wait == "load" else self.SENT_INIT_WORDS
+        if not self.expect(sent < init or wait == "load", f"{label}: INIT_eff is {init}, so "
+                           f"{sent} words leave no INIT step waiting"):
+            return
+        plan = self.plan(0, run, sessions, configs[0], abort=(0, -1, "tap"))
+        other = self.neighbour(configs[1])
+        await self.enable_over_tap(configs, packet_cycles, label)
+
+        # Program die 0 through the TAP and die 1 over APB
+        writes = regs.global_writes(run, self.params) + regs.session_writes(sessions[0], 0,
+                                                                            self.params)
+        await self.bridge_write_all(writes, label)
+        await self.program(1, other.run, other.sessions)
+        self.progress(f"{label}: {len(writes)} registers of die 0 written through the TAP")
+
+        # Start die 1 over APB and die 0 through the bridge
+        await self.start(other)
+        self.schedule(other, stream.topup_words(self.model, other.run, other.sessions),
+                      self.take_edges(other))
+        earliest, latest = await self.bridge_start(plan, label)
+        words = stream.topup_words(self.model, run, sessions)
+        self.schedule(plan, words[:sent])
+
+        # Reset the TAP once die 0 waits for the word after the last one sent
+        die = self.die(0)
+        if wait == "load":
+            while len(self.test_pulses(die, 0, plan.start_edge)) < self.WITHHELD_SLICE:
+                await Timer(16 * PERIOD_PS, unit="ps")
+            await Timer(self.WAIT_CYCLES * PERIOD_PS, unit="ps")
+        else:
+            take = latest + self.take_edges(plan)[sent]
+            while die.clock.edge < take + self.WAIT_CYCLES:
+                await Timer(16 * PERIOD_PS, unit="ps")
+        for index in range(2):
+            self.expect(self.die(index).logs["cut_test_mode"].value_at(now()),
+                        f"{label}: die {index} is not in test mode before the TAP reset")
+        pending = await self.tap_reset(kind, label)
+
+        # Die 0 stops as for an abort in a wait, and its node and stream registers stay
+        await self.wait_idle(0, 4096)
+        self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE if wait == "load" else 0)
+        self.check_exit(plan, label, pending)
+        self.check_start(plan, label, earliest, latest)
+        self.check_quiet_channels(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=sent, tx=0)
+        await self.check_node(plan, label)
+        status = await die.apb.read(regs.STATUS)
+        kept = regs.STATUS_BUSY | regs.STATUS_TEST_MODE | regs.STATUS_FROM_TAP | regs.STATUS_RST_REQ
+        self.expect(status & kept == regs.STATUS_FROM_TAP and (status >> 8) & 0xF == 0,
+                    f"{label}: STATUS {status:#x} after the run, expected idle with bit 2")
+
+        # The first bridge access after the reset finds every SIB closed and ends done
+        value = await self.bridge_read(regs.STATUS, f"{label}, first bridge access")
+        self.expect(value == status, f"{label}: STATUS through the bridge {value:#x}, over "
+                    f"APB {status:#x}")
+        node = await self.bridge_read(regs.STREAM_NODE, f"{label}, SIB 8 after the reset")
+        self.expect(node == plan.config.node_word(), f"{label}: STREAM_NODE through SIB 8 "
+                    f"{node:#x}, expected {plan.config.node_word():#x}")
+
+        # Die 1 runs to its end as if nothing happened
+        await self.wait_idle(1, self.run_cycles(other.run, other.sessions, other.config))
+        other_label = f"{label}, die 1"
+        self.check_pulses(other, other_label)
+        self.check_run_edges(other, other_label)
+        self.check_quiet_channels(other, other_label)
+        await self.check_results(other, other_label)
+        await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
+        self.progress(f"{label}: die 0 aborted, die 1 ran its {other.sessions[0].patterns} "
+                      "patterns")
+
+    async def tap_reset(self, kind, label):
+        """Reset die 0's TAP and return the edges at which the abort may become pending."""
+        die = self.die(0)
+        if kind == "trst_n":
+            ctrl = await die.apb.read(regs.STREAM_CTRL)
+            edge = die.clock.edge
+            await self.tap.assert_trst()
+            await self.tap.idle(4)
+            await self.tap.release_trst()
+
+            # Read STREAM_CTRL in the first cycle after trst_n rises
+            transfer = await die.apb.access(False, regs.STREAM_CTRL)
+            self.expect(not transfer.pslverr and transfer.prdata == ctrl,
+                        f"{label}: first access after trst_n gave STREAM_CTRL "
+                        f"{transfer.prdata:#x} with PSLVERR {transfer.pslverr}, was {ctrl:#x}")
+            pending = (edge + 2, edge + 4)
+        else:
+            entered = await self.tap.reset_tms()
+            if not self.expect(entered is not None, f"{label}: five TMS-high cycles did not "
+                               "reach Test-Logic-Reset"):
+                return (0, 0)
+            edge = die.clock.cycle_at(entered)
+            pending = (edge + 2, edge + 4)
+        self.progress(f"{label}: TAP reset at edge {edge}, abort pending from {pending[0]} to "
+                      f"{pending[1]}")
+        return pending
+
+    def check_start(self, plan, label, earliest, latest):
+        """The first shift pulse puts the START edge between the APB reads around it."""
+        first = self.test_pulses(self.die(plan.die), 0, plan.start_edge - 64)[:1]
+        offset = stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
+                                          plan.config).first_pulses()[0]
+        if not first:
+            self.progress(f"{label}: no shift pulse, so the START edge is left unchecked")
+            return
+        start = first[0] - offset
+        self.expect(earliest <= start <= latest, f"{label}: the first shift pulse at edge "
+                    f"{first[0]} puts START at {start}, outside {earliest} to {latest}")
+
+    async def check_node(self, plan, label):
+        apb = self.die(plan.die).apb
+        for addr, expected in ((regs.STREAM_CTRL, plan.config.ctrl_word()),
+                               (regs.STREAM_NODE, plan.config.node_word())):
+            value = await apb.read(addr)
+            self.expect(value == expected, f"{label}: {regs.STREAM_REGISTERS[addr].name} "
+                        f"{value:#x} after the TAP reset, expected {expected:#x}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamMemorySessionTest(StreamTest):
+    """A memory test session on die 0 with a stuck cell, its channel source on the stream
+    and both parts of its node enabled, beside a top-up run on die 1. Words that the tester
+    puts into die 0's in part meanwhile stay in its receive FIFO."""
+
+    STRAY_WORDS = 8
+    PATTERNS = 24
+
+    plant = MbistTest.plant
+    mem_session = MbistTest.mem_session
+
+    def build_phase(self):
+        super().build_phase()
+        self.memories = self.build.memories
+        self.ports = DieMemoryPorts(self.memories, 0)
+        collars = [Collar(CollarConfig(m.addr_width, m.data_width, m.col_mux, m.read_latency,
+                                       m.spare_rows, m.spare_cols)) for m in self.memories]
+        self.mbist = MbistModel(self.params, collars)
+        self.model = LbistModel({**self.params, **self.cut_model.model_params()},
+                                mbist=self.mbist)
+
+    async def scenario(self):
+        label = "memory session beside a top-up"
+        memory = self.memories[0]
+        await self.plant(0, [stuck(memory.rows // 3, memory.data_width - 2, 1)])
+
+        # Die 0's in and out parts come first, die 1's in part after them
+        part = self.channels + 1
+        packet_cycles = -(-3 * part // self.width)
+        configs = [both_parts(0, packet_cycles), receive_only(2 * part, packet_cycles)]
+        session = self.mem_session(TEST, 1, MATS_PLUS)
+        run = Globals(sessions=1, timeout=0xFFFF)
+        plan = self.plan(0, run, [session], configs[0])
+        other_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
+        other_sessions = [self.topup(other_run, self.PATTERNS, checkpoint=6)]
+        self.with_goldens(other_run, other_sessions)
+        other = self.plan(1, other_run, other_sessions, configs[1])
+        self.expect(plan.result.error_code == 0 and plan.result.records[0].fail,
+                    f"{label}: the model gives code {plan.result.error_code} and no failing "
+                    "memory session")
+        monitors = await self.enable_stream(configs, packet_cycles)
+        await self.program(0, run, [session])
+        await self.program(1, other_run, other_sessions)
+
+        # Start both dies, then put stray words into die 0's in part during its session
+        await Combine(cocotb.start_soon(self.start(plan)), cocotb.start_soon(self.start(other)))
+        self.schedule(other, stream.topup_words(self.model, other_run, other_sessions),
+                      self.take_edges(other))
+        die = self.die(0)
+        e0 = await self.wait_change(die, "cut_se", plan.start_edge, rising=False)
+        field = stream.Field.of(plan.config, self.channels)
+        first = self.env.next_packet()
+        stray = [self.rng.getrandbits(self.channels) for _ in range(self.STRAY_WORDS)]
+        self.env.bus.builder.put_schedule(field, range(first, first + len(stray)), stray)
+        timing = self.mbist.timing(session)
+        limit = stream.STREAM_RUN_TIMING["entry"](self.params["NUM_SESSIONS"]) \
+            + stream.STREAM_RUN_TIMING["lead_in_start"] + timing.end_edge + 400
+        await self.wait_idle(0, limit)
+        await self.wait_idle(1, self.run_cycles(other_run, other_sessions, other.config))
+        await Timer(TX_DRAIN_PACKETS * packet_cycles * PERIOD_PS, unit="ps")
+
+        # Die 0 follows the memory session timeline from its fixed test entry
+        self.check_memory_edges(plan, label, session, e0)
+        await self.check_results(plan, label)
+        await self.check_window(plan, label)
+        status = await die.apb.read(regs.STATUS)
+        self.expect(not status & (regs.STATUS_BUSY | regs.STATUS_FROM_TAP), f"{label}: STATUS "
+                    f"{status:#x} after a run started over APB")
+
+        # No word was taken or put, and the out part stayed empty
+        await self.check_stream_status(plan, label, rx=0, tx=0)
+        self.expect(not monitors[0].errors and not monitors[0].words, f"{label}: die 0's out "
+                    f"part carried {len(monitors[0].words)} words, {monitors[0].errors[:2]}")
+        self.check_quiet_channels(plan, label)
+
+        # Die 1's top-up is unaffected
+        other_label = f"{label}, die 1"
+        self.check_pulses(other, other_label)
+        self.check_run_edges(other, other_label)
+        self.check_quiet_channels(other, other_label)
+        await self.check_results(other, other_label)
+        await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
+        self.progress(f"{label}: memory session and top-up checked, {len(stray)} stray words "
+                      "left in die 0's receive FIFO")
+
+    def check_memory_edges(self, plan, label, session, e0):
+        """cut_se falls at LS = T0 + 7 and rises at the session's end, the run domains pulse at
+        every edge between, and rst_req rises after the stop at Z + 1."""
+        die = self.die(plan.die)
+        timing = self.mbist.timing(session)
+        start = plan.start_edge
+        expected_e0 = start + stream.STREAM_RUN_TIMING["entry"](self.params["NUM_SESSIONS"]) \
+            + stream.STREAM_RUN_TIMING["lead_in_start"]
+        self.expect(e0 == expected_e0, f"{label}: cut_se fell at edge {e0}, the stream run "
+                    f"timing gives {expected_e0} (START at {start})")
+        end = e0 + timing.end_edge
+        rises = die.logs["cut_se"].bit_rises(0, e0 + 1)
+        self.expect(rises[:1] == [end + 2], f"{label}: cut_se rose at edge {rises[:1]}, "
+                    f"expected {end + 2}")
+        requests = die.logs["rst_req"].bit_rises(0, start)
+        self.expect(requests[:1] == [end + 5], f"{label}: rst_req rose at edge {requests[:1]}, "
+                    f"expected {end + 5} (stop at Z + 1 = {end + 4})")
+        run_domains = self.mbist.run_domains(session.mbist_mode, session.mem_set)
+        chain_domains = self.mbist.chain_domains()
+        for domain in range(self.params["NUM_DOMAINS"]):
+            if domain in run_domains:
+                first = e0 + 2
+            elif domain in chain_domains:
+                first = e0 + timing.chain_start + 1
+            else:
+                first = None
+            observed = die.logs["cut_clk"].bit_rises(domain, e0 + 1, end)
+            expected = list(range(first, end + 1)) if first is not None else []
+            self.expect(observed == expected, f"{label}: cut_clk[{domain}] pulsed "
+                        f"{len(observed)} times from {observed[:1]}, expected {len(expected)} "
+                        f"from {expected[:1]}")
+
+    async def check_window(self, plan, label):
+        apb = self.die(plan.die).apb
+        expected = plan.result.windows[0]
+        for word in range(regs.MEM_WINDOW_WORDS):
+            value = await apb.read(regs.mem_window_address(0, 4 * word))
+            self.expect(value == expected[word], f"{label}: {regs.MEM_WINDOW_NAMES[word]} "
+                        f"{value:#x}, expected {expected[word]:#x}")
+        self.progress(f"{label}: MEM_STATUS {expected[0]:#x}, window equal to the model")

@@ -30,6 +30,7 @@ GROUPS = {
     "stream_small_first": ("stream_small", ["StreamFirstUseTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
+    "stream_small_tap_memory": ("stream_small", ["StreamTapResetTest", "StreamMemorySessionTest"]),
 }
 
 # Compile with one job on each pytest-xdist worker, because the workers already use every

@@ -234,7 +234,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall | met | `make test` (`StreamTopUpTest`) |
-| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets | every check against the model, no bound assertion failing | 28 of 28 pass | `make test` (`dv/top/test_stream.py`) |
+| Stream tests on the two-die benches (32 lanes and one lane): re-run raw unload beside a top-up, aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up (`stream_small_tap_memory`) | every check against the model, no bound assertion failing | 28 of 28 pass without `stream_small_tap_memory`, whose 3 tests pass in a run of that group alone | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
@@ -357,9 +357,14 @@ limit and the APB reset rule were added, which add a few gates.
 - Stream mode is simulated on two-die benches of the small build at 32 lanes and of a
   narrow configuration at one lane. The 8 lanes of the shipped builds and the large
   build in stream mode are not simulated at the top level (the node bench covers 8
-  lanes, and the sequencer bench checks the large build's configuration codes). A run
-  started through the TAP and aborted by a TAP reset is not tested in stream mode, and
-  no memory session runs in stream mode.
+  lanes, and the sequencer bench checks the large build's configuration codes). In
+  stream mode a top-up run on die 0 that is configured and started through the TAP is
+  aborted by `trst_n` in a load wait and by five TMS-high cycles in a lead-in INIT wait,
+  and a memory test session with a stuck cell runs on die 0 with its node enabled, each
+  beside a top-up run on die 1 (`StreamTapResetTest`, `StreamMemorySessionTest`). A TAP
+  reset in an INIT wait inside a capture window is not tested. On the two-die bench the
+  TAP monitor does not check `tdo` and `tdo_en`, because it is written for the one-die
+  bench, and the memory command bus is not compared with the model.
 - The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
   without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
 - The layouts do not include the final streaming RTL. The small build was laid out on
