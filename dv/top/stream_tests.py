@@ -1722,10 +1722,9 @@ class DieMemoryPorts(MemoryPorts):
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamTapResetTest(AbortScenarios):
     """Top-up runs on die 0 configured and started through the TAP and aborted by a TAP
-    reset, trst_n in a load wait and five TMS-high cycles in a lead-in INIT wait, while die 1
-    runs a top-up started over APB."""
+    reset, trst_n in a load wait and five TMS-high cycles in an INIT wait on a capture slot,
+    while die 1 runs a top-up started over APB."""
 
-    SENT_INIT_WORDS = 3
     WAIT_CYCLES = 32
     NEIGHBOUR_PATTERNS = 32
 
@@ -1747,7 +1746,7 @@ class StreamTapResetTest(AbortScenarios):
         self.progress(f"die 0: tck running at {TCK_PERIOD_PS / 1000:g} ns, {tck_cycles} clk "
                       "cycles, trst_n released")
         await self.tap_reset_run("trst_n", "load")
-        await self.tap_reset_run("tms", "init")
+        await self.tap_reset_run("tms", "window")
 
     # Bridge accesses
 
@@ -1829,18 +1828,20 @@ class StreamTapResetTest(AbortScenarios):
         return self.plan(1, run, sessions, config)
 
     async def tap_reset_run(self, kind, wait):
-        place = "a load wait" if wait == "load" else "a lead-in INIT wait"
+        place = "a load wait" if wait == "load" else "an INIT wait of capture window 0"
         label = f"{kind} TAP reset of die 0 in {place}"
         configs, packet_cycles = topup_layout(self.channels, self.width)
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
-        sessions = [self.topup(run, 3, checkpoint=1)]
+        if wait == "load":
+            sessions = [self.topup(run, 3, checkpoint=1)]
+            sent = self.model.init_eff(run, sessions[0]) + self.WITHHELD_SLICE
+            abort = (0, -1, "tap")
+        else:
+            sessions = [self.topup(run, 2, checkpoint=1)]
+            sent, _ = self.init_split(run, sessions[0])
+            abort = (0, 0, "tap")
         self.with_goldens(run, sessions)
-        init = self.model.init_eff(run, sessions[0])
-        sent = init + self.WITHHELD_SLICE if wait == "load" else self.SENT_INIT_WORDS
-        if not self.expect(sent < init or wait == "load", f"{label}: INIT_eff is {init}, so "
-                           f"{sent} words leave no INIT step waiting"):
-            return
-        plan = self.plan(0, run, sessions, configs[0], abort=(0, -1, "tap"))
+        plan = self.plan(0, run, sessions, configs[0], abort=abort)
         other = self.neighbour(configs[1])
         await self.enable_over_tap(configs, packet_cycles, label)
 
@@ -1857,18 +1858,23 @@ class StreamTapResetTest(AbortScenarios):
                       self.take_edges(other))
         earliest, latest = await self.bridge_start(plan, label)
         words = stream.topup_words(self.model, run, sessions)
-        self.schedule(plan, words[:sent])
+        if wait == "load":
+            self.schedule(plan, words[:sent])
+        else:
+            self.schedule(plan, words[:sent], self.take_edges(plan)[:sent])
 
         # Reset the TAP once die 0 waits for the word after the last one sent
         die = self.die(0)
+        window = None
         if wait == "load":
             while len(self.test_pulses(die, 0, plan.start_edge)) < self.WITHHELD_SLICE:
                 await Timer(16 * PERIOD_PS, unit="ps")
             await Timer(self.WAIT_CYCLES * PERIOD_PS, unit="ps")
         else:
-            take = latest + self.take_edges(plan)[sent]
-            while die.clock.edge < take + self.WAIT_CYCLES:
-                await Timer(16 * PERIOD_PS, unit="ps")
+            window = await self.window_of_run(plan, label)
+            if window is None:
+                return
+            await self.place_tms_reset(window[0], label)
         for index in range(2):
             self.expect(self.die(index).logs["cut_test_mode"].value_at(now()),
                         f"{label}: die {index} is not in test mode before the TAP reset")
@@ -1876,8 +1882,16 @@ class StreamTapResetTest(AbortScenarios):
 
         # Die 0 stops as for an abort in a wait, and its node and stream registers stay
         await self.wait_idle(0, 4096)
-        self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE if wait == "load" else 0)
-        self.check_exit(plan, label, pending)
+        if wait == "load":
+            self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE)
+            self.check_exit(plan, label, pending)
+        else:
+            w0, q = window
+            self.expect(w0 - 1 <= pending[0] and pending[1] <= q - 1, f"{label}: the abort is "
+                        f"pending from {pending[0]} to {pending[1]}, not inside the window from "
+                        f"{w0} to {q - 1}")
+            self.check_pulses(plan, label, last_load=0, last_window=True)
+            self.check_exit(plan, label, pending, q)
         self.check_start(plan, label, earliest, latest)
         self.check_quiet_channels(plan, label)
         await self.check_results(plan, label)
@@ -1906,6 +1920,33 @@ class StreamTapResetTest(AbortScenarios):
         await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
         self.progress(f"{label}: die 0 aborted, die 1 ran its {other.sessions[0].patterns} "
                       "patterns")
+
+    async def window_of_run(self, plan, label):
+        """(W0, Q) of window 0 of die 0's run. START through the bridge is known only to a
+        few cycles, so the edges are taken from the first shift pulse."""
+        die = self.die(plan.die)
+        run_timeline = stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
+                                                plan.config)
+        deadline = plan.start_edge + run_timeline.first_pulses()[0] + 64
+        pulses = []
+        while not pulses and die.clock.edge < deadline:
+            await Timer(4 * PERIOD_PS, unit="ps")
+            pulses = self.test_pulses(die, 0, plan.start_edge)
+        if not self.expect(pulses, f"{label}: no shift pulse by edge {deadline}"):
+            return None
+        start = pulses[0] - run_timeline.first_pulses()[0]
+        w0, q = self.window_edges(plan.run, plan.sessions[0], 0)
+        self.progress(f"{label}: START at edge {start} from the first shift pulse, window 0 "
+                      f"from {start + w0} to {start + q}")
+        return start + w0, start + q
+
+    async def place_tms_reset(self, w0, label):
+        """Idle the TAP up to the rising tck edge from which five TMS-high cycles enter
+        Test-Logic-Reset at the third rising edge, within one tck period after edge W0 - 3."""
+        target = self.die(0).clock.nominal(w0 - 3)
+        begin = target - 3 * TCK_PERIOD_PS
+        self.expect(now() < begin, f"{label}: too late to place the TAP reset before W0 {w0}")
+        await self.tap.idle_until(begin)
 
     async def tap_reset(self, kind, label):
         """Reset die 0's TAP and return the edges at which the abort may become pending."""
@@ -1939,8 +1980,7 @@ class StreamTapResetTest(AbortScenarios):
         first = self.test_pulses(self.die(plan.die), 0, plan.start_edge - 64)[:1]
         offset = stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
                                           plan.config).first_pulses()[0]
-        if not first:
-            self.progress(f"{label}: no shift pulse, so the START edge is left unchecked")
+        if not self.expect(first, f"{label}: no shift pulse to place START by"):
             return
         start = first[0] - offset
         self.expect(earliest <= start <= latest, f"{label}: the first shift pulse at edge "

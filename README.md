@@ -359,12 +359,12 @@ limit and the APB reset rule were added, which add a few gates.
   build in stream mode are not simulated at the top level (the node bench covers 8
   lanes, and the sequencer bench checks the large build's configuration codes). In
   stream mode a top-up run on die 0 that is configured and started through the TAP is
-  aborted by `trst_n` in a load wait and by five TMS-high cycles in a lead-in INIT wait,
-  and a memory test session with a stuck cell runs on die 0 with its node enabled, each
-  beside a top-up run on die 1 (`StreamTapResetTest`, `StreamMemorySessionTest`). A TAP
-  reset in an INIT wait inside a capture window is not tested. On the two-die bench the
-  TAP monitor does not check `tdo` and `tdo_en`, because it is written for the one-die
-  bench, and the memory command bus is not compared with the model.
+  aborted by `trst_n` in a load wait and by five TMS-high cycles in an INIT wait on a
+  capture slot, and a memory test session with a stuck cell runs on die 0 with its node
+  enabled, each beside a top-up run on die 1 (`StreamTapResetTest`,
+  `StreamMemorySessionTest`). A TAP reset in an INIT wait of the lead-in is not tested. On
+  the two-die bench the TAP monitor does not check `tdo` and `tdo_en`, because it is
+  written for the one-die bench, and the memory command bus is not compared with the model.
 - The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
   without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
 - The layouts do not include the final streaming RTL. The small build was laid out on
