@@ -1999,7 +1999,7 @@ class StreamTapResetTest(AbortScenarios):
 class StreamMemorySessionTest(StreamTest):
     """A memory test session on die 0 with a stuck cell, its channel source on the stream
     and both parts of its node enabled, beside a top-up run on die 1. Words that the tester
-    puts into die 0's in part meanwhile stay in its receive FIFO."""
+    puts into die 0's in part meanwhile must not be taken."""
 
     STRAY_WORDS = 8
     PATTERNS = 24
@@ -2078,8 +2078,8 @@ class StreamMemorySessionTest(StreamTest):
         self.check_quiet_channels(other, other_label)
         await self.check_results(other, other_label)
         await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
-        self.progress(f"{label}: memory session and top-up checked, {len(stray)} stray words "
-                      "left in die 0's receive FIFO")
+        self.progress(f"{label}: memory session and top-up checked, none of {len(stray)} "
+                      "stray words taken")
 
     def check_memory_edges(self, plan, label, session, e0):
         """cut_se falls at LS = T0 + 7 and rises at the session's end, the run domains pulse at
