@@ -31,6 +31,7 @@ GROUPS = {
     "stream_small8": ("stream_small8", ["StreamTopUpTest", "StreamRerunTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
+    "stream_small_tap_memory": ("stream_small", ["StreamTapResetTest", "StreamMemorySessionTest"]),
 }
 
 # Plusargs that a group gives its tests beside the build and group names
