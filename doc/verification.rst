@@ -351,6 +351,20 @@ same pulses, counted from the first, as in the stream run.
      - ``stream_narrow``
      - a raw unload from a field at the last three bits of a 256-cycle packet on one
        lane, with die 0's node off
+   * - ``StreamTapResetTest``
+     - ``stream_small``
+     - a top-up run on die 0 configured and started through the TAP and the bridge,
+       beside a top-up run on die 1 started over APB, aborted by ``trst_n`` in a load
+       wait and by five ``tms`` cycles in an INIT wait on a capture slot: abort source 2,
+       the exit edge, pulses and records of both dies, stream registers and status of
+       die 0 unchanged, and the first APB and bridge accesses after the reset
+   * - ``StreamMemorySessionTest``
+     - ``stream_small``
+     - a memory test session (MATS+, one stuck cell) on die 0 with its channel source on
+       the stream and eight stray words in its in part, beside a top-up run on die 1:
+       records and memory window words equal to the model, ``STREAM_RX_COUNT`` and
+       ``STREAM_TX_COUNT`` zero, no out part with data, ``chan_out`` and ``chan_strobe``
+       low
 
 The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
 and its bus at 32 lanes, ``stream_small8`` the same with the 8 lanes that the small build
