@@ -1,6 +1,7 @@
 # Streaming scan tests on two dies
 
 import random
+import time
 import zlib
 from dataclasses import replace
 
@@ -245,10 +246,13 @@ class StreamTest(CheckedTest):
             packets = stream.early_schedule(len(words), write_edge, first)
         else:
             packets = stream.tester_schedule(take_edges, write_edge, first, len(words))
-            margins = stream.schedule_margins(take_edges[:len(words)],
-                                              [write_edge(packet) for packet in packets])
+            writes = [write_edge(packet) for packet in packets]
+            margins = stream.schedule_margins(take_edges[:len(words)], writes)
             self.expect(margins.ok, f"die {plan.die}: the tester schedule breaks its own "
                         f"margins: late words {margins.late[:4]}, {margins.most_held} held")
+            slack = min(take - write for take, write in zip(take_edges, writes))
+            self.progress(f"die {plan.die}: words written at least {slack} cycles before "
+                          f"they are taken, at most {margins.most_held} held")
         self.env.bus.builder.put_schedule(field, packets, words)
         plan.words, plan.packets = words, packets
         self.progress(f"die {plan.die}: {len(words)} words in packets {packets[:1]} to "
@@ -493,10 +497,12 @@ class StreamTopUpTest(StreamTest):
     """Long top-up sessions on both dies at once, at every DIV that the bandwidth rule
     accepts, signed against the model with no overrun or stall, and run again in pin mode
     with the same signatures and pulses. Then START refused on each die at every DIV with
-    the shortest packet that the rule refuses."""
+    the shortest packet that the rule refuses. With +bdf_topup_edge=1 both dies then run at
+    the longest packet that the rule accepts at each DIV, with the largest INIT it accepts."""
 
     LONG_PATTERNS = 240
     PATTERNS = 32
+    EDGE_PATTERNS = 64
 
     async def scenario(self):
         divs = self.accepted_divs()
@@ -509,14 +515,16 @@ class StreamTopUpTest(StreamTest):
             patterns = self.LONG_PATTERNS if div_sel == divs[0] else self.PATTERNS
             await self.both_dies(div_sel, patterns)
         await self.bandwidth_refusals()
+        if cocotb.plusargs.get("bdf_topup_edge") == "1":
+            await self.accept_edges(divs)
 
-    def layout_passes(self, div_sel, packet_cycles=None):
+    def layout_passes(self, div_sel, packet_cycles=None, init=0):
         """Both dies' top-up sessions pass the bandwidth rule at a DIV select, at the packet
         of the top-up layout or a longer one."""
         configs, layout_cycles = topup_layout(self.channels, self.width)
         run = Globals(sessions=1, div_sel=div_sel, timeout=1)
         session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                          **FOUR_SLOTS)
+                          init=init, **FOUR_SLOTS)
         configs = [replace(config, packet_cycles=packet_cycles or layout_cycles)
                    for config in configs]
         return all(config_check.bandwidth_ok(run, session, config, self.params)
@@ -551,14 +559,55 @@ class StreamTopUpTest(StreamTest):
                             f"code {code}")
                 await self.refused(label, run, sessions, config, packet_cycles, die_index=die)
 
-    async def both_dies(self, div_sel, patterns):
+    def accept_edge(self, div_sel):
+        """Largest INIT that the bandwidth rule accepts for the top-up layout at a DIV select,
+        and the most PACKET_CYCLES that it accepts with that INIT."""
+        _, layout_cycles = topup_layout(self.channels, self.width)
+        inits = [init for init in range(1, config_check.MAX_INIT + 1)
+                 if self.layout_passes(div_sel, layout_cycles, init)]
+        if not inits:
+            return None, None
+        div = regs.DIV_VALUES[div_sel]
+        packets = [cycles for cycles in range(layout_cycles, div + 1)
+                   if self.layout_passes(div_sel, cycles, inits[-1])]
+        return inits[-1], packets[-1] if packets else None
+
+    async def accept_edges(self, divs):
+        """Both dies at the longest packet that the rule accepts at each DIV, where the
+        receive FIFO runs closest to empty. A DIV whose edge is the packet already run is
+        left out."""
+        _, layout_cycles = topup_layout(self.channels, self.width)
+        start = time.process_time()
+        for div_sel in divs:
+            div = regs.DIV_VALUES[div_sel]
+            init, packet_cycles = self.accept_edge(div_sel)
+            if not self.expect(packet_cycles, f"DIV {div}: the bandwidth rule accepts no "
+                               "packet with any INIT"):
+                continue
+            edge = f"DIV {div}: the longest packet accepted at INIT {init} has {packet_cycles} " \
+                f"cycles"
+            if packet_cycles == layout_cycles:
+                self.progress(f"{edge}, already run")
+                continue
+            self.progress(edge)
+            await self.both_dies(div_sel, self.EDGE_PATTERNS, packet_cycles, init)
+        self.progress(f"accept edges took {time.process_time() - start:.0f} s of CPU")
+
+    async def both_dies(self, div_sel, patterns, packet_cycles=None, init=0):
+        """Top-up sessions on both dies in the top-up layout, at its own packet or a longer
+        one, then again in pin mode."""
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
+        configs, layout_cycles = topup_layout(self.channels, self.width)
+        packet_cycles = packet_cycles or layout_cycles
+        configs = [replace(config, packet_cycles=packet_cycles) for config in configs]
         label = f"top-up of {patterns} patterns at DIV {run.div}"
-        configs, packet_cycles = topup_layout(self.channels, self.width)
+        if packet_cycles != layout_cycles or init:
+            label += f", {packet_cycles}-cycle packets, INIT {init}"
         plans = []
         for die in range(2):
             die_run = replace(run)
-            sessions = [self.topup(die_run, patterns, checkpoint=patterns // 4 or 1)]
+            sessions = [self.topup(die_run, patterns, init=init,
+                                   checkpoint=patterns // 4 or 1)]
             self.with_goldens(die_run, sessions)
             plans.append(self.plan(die, die_run, sessions, configs[die]))
         edges = {plan.die: self.take_edges(plan) for plan in plans}

@@ -35,7 +35,7 @@ GROUPS = {
 
 # Plusargs that a group gives its tests beside the build and group names
 GROUP_PLUSARGS = {
-    "stream_small8": ["+bdf_rerun_layout=spanning"],
+    "stream_small8": ["+bdf_rerun_layout=spanning", "+bdf_topup_edge=1"],
 }
 
 # Compile with one job on each pytest-xdist worker, because the workers already use every
