@@ -269,10 +269,11 @@ same pulses, counted from the first, as in the stream run.
        accepts for their shared packet, 240 patterns at ``DIV`` 2 and 32 at ``DIV`` 4 and
        8, no overrun and no wait, each run again in pin mode with equal records and
        pulses, then at each ``DIV`` the shortest packet that the rule refuses (code 24)
-       on each die in turn. At 8 lanes both dies then run 64 patterns at ``INIT`` 16 with
-       the longest packet that the rule accepts, 2 cycles at ``DIV`` 4 and 4 at ``DIV``
-       8, with the same checks. ``DIV`` 2 is left out there, because its longest
-       accepted packet is the 1-cycle packet already run
+       on each die in turn. At 8 lanes both dies then run 64 patterns with the longest
+       packet that the rule accepts, with the same checks: at ``INIT`` 16 (2 cycles at
+       ``DIV`` 4 and 4 at ``DIV`` 8, while at ``DIV`` 2 it is the 1-cycle packet already
+       run) and at any ``INIT`` (2, 3 and 7 cycles at ``DIV`` 2, 4 and 8, at ``INIT`` 1, 5
+       and 1)
    * - ``StreamRerunTest``
      - ``stream_small``, ``stream_small8``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in

@@ -498,7 +498,7 @@ class StreamTopUpTest(StreamTest):
     accepts, signed against the model with no overrun or stall, and run again in pin mode
     with the same signatures and pulses. Then START refused on each die at every DIV with
     the shortest packet that the rule refuses. With +bdf_topup_edge=1 both dies then run at
-    the longest packet that the rule accepts at each DIV, with the largest INIT it accepts."""
+    the longest packets that the rule accepts at each DIV, at the largest INIT and at any."""
 
     LONG_PATTERNS = 240
     PATTERNS = 32
@@ -559,38 +559,41 @@ class StreamTopUpTest(StreamTest):
                             f"code {code}")
                 await self.refused(label, run, sessions, config, packet_cycles, die_index=die)
 
-    def accept_edge(self, div_sel):
-        """Largest INIT that the bandwidth rule accepts for the top-up layout at a DIV select,
-        and the most PACKET_CYCLES that it accepts with that INIT."""
+    def accept_edges_at(self, div_sel):
+        """Pairs of INIT and PACKET_CYCLES at the bandwidth rule's accept edge for the top-up
+        layout at a DIV select: the longest packet at the largest INIT that the rule accepts,
+        and the longest packet at any INIT, with the largest INIT that it allows there."""
         _, layout_cycles = topup_layout(self.channels, self.width)
-        inits = [init for init in range(1, config_check.MAX_INIT + 1)
-                 if self.layout_passes(div_sel, layout_cycles, init)]
-        if not inits:
-            return None, None
         div = regs.DIV_VALUES[div_sel]
-        packets = [cycles for cycles in range(layout_cycles, div + 1)
-                   if self.layout_passes(div_sel, cycles, inits[-1])]
-        return inits[-1], packets[-1] if packets else None
+        accepted = [(cycles, init) for init in range(1, config_check.MAX_INIT + 1)
+                    for cycles in range(layout_cycles, div + 1)
+                    if self.layout_passes(div_sel, cycles, init)]
+        if not accepted:
+            return []
+        largest_init = max(init for _, init in accepted)
+        at_largest = max(cycles for cycles, init in accepted if init == largest_init)
+        longest = max(cycles for cycles, _ in accepted)
+        init_at_longest = max(init for cycles, init in accepted if cycles == longest)
+        return sorted({(largest_init, at_largest), (init_at_longest, longest)})
 
     async def accept_edges(self, divs):
-        """Both dies at the longest packet that the rule accepts at each DIV, where the
-        receive FIFO runs closest to empty. A DIV whose edge is the packet already run is
-        left out."""
+        """Both dies at the longest packets that the rule accepts at each DIV, where the
+        receive FIFO runs closest to empty. An edge at the packet already run is left out."""
         _, layout_cycles = topup_layout(self.channels, self.width)
         start = time.process_time()
         for div_sel in divs:
             div = regs.DIV_VALUES[div_sel]
-            init, packet_cycles = self.accept_edge(div_sel)
-            if not self.expect(packet_cycles, f"DIV {div}: the bandwidth rule accepts no "
-                               "packet with any INIT"):
+            edges = self.accept_edges_at(div_sel)
+            if not self.expect(edges, f"DIV {div}: the bandwidth rule accepts no packet with "
+                               "any INIT"):
                 continue
-            edge = f"DIV {div}: the longest packet accepted at INIT {init} has {packet_cycles} " \
-                f"cycles"
-            if packet_cycles == layout_cycles:
-                self.progress(f"{edge}, already run")
-                continue
-            self.progress(edge)
-            await self.both_dies(div_sel, self.EDGE_PATTERNS, packet_cycles, init)
+            for init, packet_cycles in edges:
+                edge = f"DIV {div}: accepted at INIT {init} with {packet_cycles}-cycle packets"
+                if packet_cycles == layout_cycles:
+                    self.progress(f"{edge}, already run")
+                    continue
+                self.progress(edge)
+                await self.both_dies(div_sel, self.EDGE_PATTERNS, packet_cycles, init)
         self.progress(f"accept edges took {time.process_time() - start:.0f} s of CPU")
 
     async def both_dies(self, div_sel, patterns, packet_cycles=None, init=0):
