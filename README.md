@@ -175,25 +175,23 @@ build is compiled once for every test that uses it (Parallel runs in the verific
 document).
 
 The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
-eight-core machine. The eight-core run is of the tree before streaming scan and the
-large memory group were added, with a gate-level simulation beside it for its first ten
-minutes and the machine otherwise quiet. The full `.ci/run` of this tree has not been
-timed. On eight cores, beside a layout run at the lowest priority, its `make test`
-reached 99% of its tests in 40 minutes. The four-core and
-two-core runs were pinned with `taskset`, before memory BIST was
-added, while other jobs kept the load average between 15 and 45. The `large` group of
-`dv/top/test_top.py` sets the length of `make test`. The two-core run of this tree has
-not been timed.
+eight-core machine. The eight-core run is of this tree, with two layout runs of four
+threads each and a synthesis run beside it at a lower priority, which kept the load
+average between 9 and 35, so a quiet machine will be faster. The four-core and two-core
+runs were pinned with `taskset`, before memory BIST was added, while other jobs kept the
+load average between 15 and 45. The `large` group of `dv/top/test_top.py` and the large
+memory group set the length of `make test`. The two-core run of this tree has not been
+timed.
 
-| Target | What it runs | Eight cores, before streaming scan | Four cores, before memory BIST | Two cores, before memory BIST |
+| Target | What it runs | Eight cores, this tree | Four cores, before memory BIST | Two cores, before memory BIST |
 | --- | --- | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds and the collar | under 1 min with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
+| `make lint` | Verilator `-Wall` and slang on both builds and the collar | 20 s with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
 | `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters (568 tests in this tree, 480 in the timed tree) | 24 min 58 s | 48 min 46 s | 94 min 52 s |
-| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | about 15 s | about 15 s |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 4 min 23 s | 3 min 17 s | 3 min 45 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 9 min (7 min 48 s for the rows, 69 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
-| `.ci/run` | all of the above, with the creation of `.venv` | 39 min 28 s | 64 min 28 s | 119 min 36 s |
+| `make test` | model, table, fixture, unit and top-level tests with coverage counters (571 tests in this tree, 480 in the four-core and two-core runs) | 53 min 34 s | 48 min 46 s | 94 min 52 s |
+| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | 26 s | about 15 s | about 15 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | 2 min 2 s | 3 min 17 s | 3 min 45 s |
+| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 24 min 36 s (16 min 5 s for the rows, 8 min 31 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
+| `.ci/run` | all of the above, with the creation of `.venv` | 81 min 52 s | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (157 min for the small build with memory BIST and 107 min for the reduced
@@ -221,8 +219,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
-| RTL line / branch coverage, every build merged | at least 90% | 100.0% (416 of 416) / 99.7% (614 of 616) before streaming scan was added, not measured since (the stream units alone reach 100% / 100% in the stream runs) | `make coverage` |
-| Cover points of the test plan, memory BIST and streaming included | every point hit | 123 of 123 before streaming scan was added; the 24 stream points were each seen hit in the stream runs, and the 147 have not been measured in one run | `make coverage` |
+| RTL line / branch coverage, every build merged | at least 90% | 100.0% (486 of 486) / 99.7% (708 of 710), and 100.0% / 99.7% (704 of 706) for the small builds alone | `make coverage` |
+| Cover points of the test plan, memory BIST and streaming included | every point hit | 147 of 147 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 15 proofs: 14 passed in one run on a loaded machine, where `lock` timed out, and `lock` passed alone in 162 s after its wrapper was reworked | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
@@ -377,6 +375,6 @@ limit and the APB reset rule were added, which add a few gates.
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
   This target is missed after two attempts to shorten the suite. The best two-core
   figure is 119 min 36 s (before memory BIST, pinned with `taskset` while other jobs
-  loaded the machine), and the two-core run of this tree has not been timed. The large
-  build's Verilator compile and simulation, and the large memory group, set the length
-  of `make test`.
+  loaded the machine), and the two-core run of this tree has not been timed. On eight
+  cores this tree took 81 min 52 s beside two layout runs. The large build's Verilator
+  compile and simulation, and the large memory group, set the length of `make test`.
