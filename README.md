@@ -225,10 +225,10 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
 | Mutants, 50 one-line faults (10 of them in the memory BIST units, 10 in the streaming units) | killed or proved equivalent, at most two waived | 42 killed, 6 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
-| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.48 ns / +7.37 ns | `make synth` |
+| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.50 ns / +6.22 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
-| Standard cells after synthesis, large / small build | none | 196,062 (and one SRAM macro) / 86,498, of which 108,206 / 45,505 are buffers | `make synth` |
+| Standard cells after synthesis, large / small build | none | 195,484 (and one SRAM macro) / 85,935, of which 107,859 / 45,002 are buffers | `make synth` |
 | Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
@@ -351,7 +351,8 @@ limit and the APB reset rule were added, which add a few gates.
   repair must add. 37,083 of its 71,636 cells are buffers that the mapper inserted.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
-  reduced large build (+0.25 ns after routing).
+  reduced large build (no negative hold slack after global routing, and +0.25 ns after
+  routing on the RTL before memory BIST).
 - A transmit word that `bdf_ssn_node` takes at the last `ssn_clk` edge before its enable
   falls is sent only in part when its out part spans later bus cycles. The disable
   empties both FIFOs, so only that word is lost.
