@@ -43,6 +43,25 @@ def stuck(row, column, value):
     return Fault("stuck_at", cell=(row, column), value=value)
 
 
+def memory_pulse_edges(mbist, session, e0, num_domains):
+    """Edges at which each domain pulses in a memory session: the run domains from E0 + 2,
+    the chain domains from the chain phase, and the others never."""
+    timing = mbist.timing(session)
+    end = e0 + timing.end_edge
+    run_domains = mbist.run_domains(session.mbist_mode, session.mem_set)
+    chain_domains = mbist.chain_domains()
+    edges = {}
+    for domain in range(num_domains):
+        if domain in run_domains:
+            first = e0 + 2
+        elif domain in chain_domains:
+            first = e0 + timing.chain_start + 1
+        else:
+            first = None
+        edges[domain] = list(range(first, end + 1)) if first is not None else []
+    return edges
+
+
 def column_of(memory, bit, mux=0):
     """Physical column of a data bit at a mux position."""
     return bit * memory.col_mux + mux
@@ -274,19 +293,10 @@ class MbistTest(BdfTest):
 
     def check_pulses(self, tag, session, e0):
         """Run domains pulse from E0 + 2, chain domains from the chain phase, others never."""
-        timing = self.mbist.timing(session)
-        end = e0 + timing.end_edge
-        run_domains = self.mbist.run_domains(session.mbist_mode, session.mem_set)
-        chain_domains = self.mbist.chain_domains()
-        for domain in range(self.params["NUM_DOMAINS"]):
-            if domain in run_domains:
-                first = e0 + 2
-            elif domain in chain_domains:
-                first = e0 + timing.chain_start + 1
-            else:
-                first = None
+        end = e0 + self.mbist.timing(session).end_edge
+        pulses = memory_pulse_edges(self.mbist, session, e0, self.params["NUM_DOMAINS"])
+        for domain, expected in pulses.items():
             observed = self.env.cut.pulses(domain, e0 + 1, end + 1)
-            expected = list(range(first, end + 1)) if first is not None else []
             if observed != expected:
                 seen = f"{observed[0]} to {observed[-1]}" if observed else "nowhere"
                 wanted = f"{expected[0]} to {expected[-1]}" if expected else "nowhere"

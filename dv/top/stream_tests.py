@@ -20,7 +20,7 @@ from dv.top.checked_test import CheckedTest
 from dv.top.jtag_agent import (NUM_SIBS, STATUS_DONE, TCK_PERIOD_PS, IjtagPort, JtagDriver,
                                Request, window_of)
 from dv.top.mbist_agent import MemoryPorts
-from dv.top.mbist_tests import MATS_PLUS, TEST, MbistTest, stuck
+from dv.top.mbist_tests import MATS_PLUS, TEST, MbistTest, memory_pulse_edges, stuck
 from dv.top.stream_env import PERIOD_PS, StreamEnv, now
 
 SIM_TIMEOUT_MS = 40
@@ -343,6 +343,15 @@ class StreamTest(CheckedTest):
                       f"{rises[0] - plan.start_edge if rises else '-'} cycles")
         await self.check_results(plan, label)
         await die.apb.write(regs.IRQ_EN, 0)
+
+    async def check_neighbour(self, plan, label):
+        """A finished top-up run on the other die, with every word taken and none sent."""
+        other_label = f"{label}, die {plan.die}"
+        self.check_pulses(plan, other_label)
+        self.check_run_edges(plan, other_label)
+        self.check_quiet_channels(plan, other_label)
+        await self.check_results(plan, other_label)
+        await self.check_stream_status(plan, other_label, rx=len(plan.words), tx=0)
 
     async def check_stream_status(self, plan, label, rx=None, tx=None, overrun=0):
         apb = self.die(plan.die).apb
@@ -2005,12 +2014,7 @@ class StreamTapResetTest(AbortScenarios):
 
         # Die 1 runs to its end as if nothing happened
         await self.wait_idle(1, self.run_cycles(other.run, other.sessions, other.config))
-        other_label = f"{label}, die 1"
-        self.check_pulses(other, other_label)
-        self.check_run_edges(other, other_label)
-        self.check_quiet_channels(other, other_label)
-        await self.check_results(other, other_label)
-        await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
+        await self.check_neighbour(other, label)
         self.progress(f"{label}: die 0 aborted, die 1 ran its {other.sessions[0].patterns} "
                       "patterns")
 
@@ -2165,12 +2169,7 @@ class StreamMemorySessionTest(StreamTest):
         self.check_quiet_channels(plan, label)
 
         # Die 1's top-up is unaffected
-        other_label = f"{label}, die 1"
-        self.check_pulses(other, other_label)
-        self.check_run_edges(other, other_label)
-        self.check_quiet_channels(other, other_label)
-        await self.check_results(other, other_label)
-        await self.check_stream_status(other, other_label, rx=len(other.words), tx=0)
+        await self.check_neighbour(other, label)
         self.progress(f"{label}: memory session and top-up checked, none of {len(stray)} "
                       "stray words taken")
 
@@ -2191,17 +2190,9 @@ class StreamMemorySessionTest(StreamTest):
         requests = die.logs["rst_req"].bit_rises(0, start)
         self.expect(requests[:1] == [end + 5], f"{label}: rst_req rose at edge {requests[:1]}, "
                     f"expected {end + 5} (stop at Z + 1 = {end + 4})")
-        run_domains = self.mbist.run_domains(session.mbist_mode, session.mem_set)
-        chain_domains = self.mbist.chain_domains()
-        for domain in range(self.params["NUM_DOMAINS"]):
-            if domain in run_domains:
-                first = e0 + 2
-            elif domain in chain_domains:
-                first = e0 + timing.chain_start + 1
-            else:
-                first = None
+        pulses = memory_pulse_edges(self.mbist, session, e0, self.params["NUM_DOMAINS"])
+        for domain, expected in pulses.items():
             observed = die.logs["cut_clk"].bit_rises(domain, e0 + 1, end)
-            expected = list(range(first, end + 1)) if first is not None else []
             self.expect(observed == expected, f"{label}: cut_clk[{domain}] pulsed "
                         f"{len(observed)} times from {observed[:1]}, expected {len(expected)} "
                         f"from {expected[:1]}")
