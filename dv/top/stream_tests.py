@@ -216,13 +216,16 @@ class StreamTest(CheckedTest):
         for index, config in enumerate(configs):
             if config is None or not config.node_enable:
                 continue
-            for _ in range(ENABLE_LIMIT):
-                status = await self.die(index).apb.read(regs.STREAM_STATUS)
-                if status & regs.STREAM_NODE_ON:
-                    break
-            else:
-                raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
+            await self.wait_node_on(index)
         await Timer(8 * PERIOD_PS, unit="ps")
+
+    async def wait_node_on(self, index, read=None):
+        """Poll STREAM_STATUS of a die, over APB unless told otherwise, until its node is on."""
+        read = read or self.die(index).apb.read
+        for _ in range(ENABLE_LIMIT):
+            if await read(regs.STREAM_STATUS) & regs.STREAM_NODE_ON:
+                return
+        raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
 
     async def sync_stream(self, configs, packet_cycles):
         """Send the sync cycle to enabled nodes. Returns the monitors of the out parts."""
@@ -1882,16 +1885,8 @@ class StreamTapResetTest(AbortScenarios):
             config.packet_cycles = packet_cycles
         await self.bridge_write_all(regs.stream_writes(configs[0]), label)
         await self.die(1).apb.write_all(regs.stream_writes(configs[1]))
-        for index in range(2):
-            for _ in range(ENABLE_LIMIT):
-                if index == 0:
-                    status = await self.bridge_read(regs.STREAM_STATUS, label)
-                else:
-                    status = await self.die(index).apb.read(regs.STREAM_STATUS)
-                if status & regs.STREAM_NODE_ON:
-                    break
-            else:
-                raise AssertionError(f"die {index}: STREAM_STATUS never showed the node on")
+        await self.wait_node_on(0, lambda address: self.bridge_read(address, label))
+        await self.wait_node_on(1)
         await Timer(8 * PERIOD_PS, unit="ps")
         await self.sync_stream(configs, packet_cycles)
 
