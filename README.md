@@ -194,8 +194,9 @@ timed.
 | `.ci/run` | all of the above, with the creation of `.venv` | 81 min 52 s | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout (157 min for the small build with memory BIST and 107 min for the reduced
-large build without it, on a shared machine), `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (157 min for the small build with memory BIST before streaming scan and
+107 min for the reduced large build before memory BIST, on a shared machine, while with
+streaming scan neither finished within about 3 hours 30 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -242,12 +243,10 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at 108 data bits, worst setup (slow) / hold (fast) slack with the memory clock 2.0 ns late or early on its bus and chain ports | no negative slack | not measured after routing, +0.28 / +0.20 ns after global routing | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build with memory BIST routed whole, every net routed, router DRC violations | 0 | 47,277 cells on a 1,660 x 1,660 um die, every net routed, 0 violations | `make pnr` |
-| Small build with memory BIST routed, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.20 ns / +0.17 ns | `make pnr` |
-| Memory BIST ports of the routed small build, clock to port (bus) and port to register (`mbist_chain_so`) | within the specification's 6.0 ns and 2.2 ns | at most 4.44 ns and 1.52 ns | `make pnr` |
-| Large build at reduced sizes (32 chains, golden RAM macro), every net routed, router DRC violations | 0 | 39,559 cells and the macro on a 1,443 x 1,443 um die, every net routed, 0 violations | `make pnr PNR_BUILD=reduced` |
-| Large build at reduced sizes, worst setup (slow) / hold (fast) slack, every path group | no negative slack | +1.36 ns / +0.19 ns | `make pnr PNR_BUILD=reduced` |
-| Golden RAM macro inputs after routing, hold slack at the fast corner | no negative slack | +0.25 ns | `make pnr PNR_BUILD=reduced` |
+| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 51,349 cells on a 1,713 x 1,713 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (16, then 2, then 1 antenna violation) still running when it was stopped for time | `make pnr` |
+| Small build with memory BIST and streaming scan, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.10 ns (`cut_se` against the domain clocks) / +0.20 ns in the flow's timing after global routing | `make pnr` |
+| Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
+| Large build at reduced sizes, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.16 / +0.20 ns in the flow's timing after global routing | `make pnr PNR_BUILD=reduced` |
 
 The coverage headline runs three domains with three aligned capture pulses, every test
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
@@ -275,12 +274,7 @@ limit and the APB reset rule were added, which add a few gates.
 - The large build goes through the layout only at reduced sizes (32 of its 512 chains,
   4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
   16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
-  build has over 128,000 cells, and that layout predates memory BIST. The small build's
-  layout has memory BIST, but ran on the RTL before the APB reset rule (one flop in
-  `rtl/bdf_apb_slave.v`) and the top-up INIT limit (`rtl/bdf_seq_session.v`), and was
-  optimized against earlier memory BIST port delays (6.0 ns on every bus port). Its
-  routed timing was then run again with the current `syn/bdf_lbist.sdc`, which gave the
-  figures above.
+  build has over 128,000 cells.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. The whole large build is timed against them only before placement
@@ -370,9 +364,22 @@ limit and the APB reset rule were added, which add a few gates.
   and the memory command bus is not compared with the model.
 - The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
   without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
-- The layouts do not include the final streaming RTL. The small build was laid out on
-  the RTL before the node disable, INIT wait and `chan_out` fixes (figures below), and the
-  large build at reduced sizes has not been laid out with memory BIST or streaming.
+- Neither layout of this RTL has finished, after two attempts each, so there are no
+  routed DRC, slack or port figures with memory BIST and streaming scan. In the second
+  attempts both builds placed, built their clock trees and routed globally with no
+  overflow and no negative slack in the flow's timing after global routing, and the
+  detailed router of both reached 0 violations, but their antenna repair and rerouting
+  rounds were still running when the runs were stopped for time after about 3 hours
+  30 minutes. The first attempts were stopped for time in detailed routing (small build,
+  an earlier streaming RTL) and in global placement (reduced large build). The flow also
+  reports one maximum
+  capacitance violation after global routing of the reduced large build. Earlier RTL
+  did route whole with 0 violations: the small build with memory BIST before streaming
+  scan (47,277 cells on a 1,660 x 1,660 um die, setup +1.20 ns and hold +0.17 ns, memory
+  BIST ports at most 4.44 ns and 1.52 ns against their 6.0 ns and 2.2 ns), and the
+  reduced large build before memory BIST (39,559 cells and the macro on a 1,443 x
+  1,443 um die, setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro
+  inputs).
 - `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
   This target is missed after two attempts to shorten the suite. The best two-core
   figure is 119 min 36 s (before memory BIST, pinned with `taskset` while other jobs
