@@ -196,7 +196,7 @@ timed.
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (157 min for the small build with memory BIST before streaming scan and
 107 min for the reduced large build before memory BIST, on a shared machine, while with
-streaming scan neither finished within about 3 hours 30 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
+streaming scan neither finished within about 3 hours 40 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -243,7 +243,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at 108 data bits, worst setup (slow) / hold (fast) slack with the memory clock 2.0 ns late or early on its bus and chain ports | no negative slack | not measured after routing, +0.28 / +0.20 ns after global routing | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 51,349 cells on a 1,713 x 1,713 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (16, then 2, then 1 antenna violation) still running when it was stopped for time | `make pnr` |
+| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | 0 violations and 0 antenna violations at the end of detailed routing (51,349 cells on a 1,713 x 1,713 um die, after three antenna repair and rerouting rounds), but the layout's finish stage, its unrouted net count and its routed timing had not completed when it was stopped for time | `make pnr` |
 | Small build with memory BIST and streaming scan, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.10 ns (`cut_se` against the domain clocks) / +0.20 ns in the flow's timing after global routing | `make pnr` |
 | Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
 | Large build at reduced sizes, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.16 / +0.20 ns in the flow's timing after global routing | `make pnr PNR_BUILD=reduced` |
@@ -367,10 +367,11 @@ limit and the APB reset rule were added, which add a few gates.
 - Neither layout of this RTL has finished, after two attempts each, so there are no
   routed DRC, slack or port figures with memory BIST and streaming scan. In the second
   attempts both builds placed, built their clock trees and routed globally with no
-  overflow and no negative slack in the flow's timing after global routing, and the
-  detailed router of both reached 0 violations, but their antenna repair and rerouting
-  rounds were still running when the runs were stopped for time after about 3 hours
-  30 minutes. The first attempts were stopped for time in detailed routing (small build,
+  overflow and no negative slack in the flow's timing after global routing. The small
+  build's detailed routing ended with 0 router and 0 antenna violations, but its finish
+  stage and routed timing had not completed, and the reduced large build's detailed
+  router had reached 0 violations with its antenna repair and rerouting rounds still
+  running, when the runs were stopped for time after about 3 hours 40 minutes. The first attempts were stopped for time in detailed routing (small build,
   an earlier streaming RTL) and in global placement (reduced large build). The flow also
   reports one maximum
   capacitance violation after global routing of the reduced large build. Earlier RTL
