@@ -194,9 +194,9 @@ timed.
 | `.ci/run` | all of the above, with the creation of `.venv` | 81 min 52 s | 64 min 28 s | 119 min 36 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout (157 min for the small build with memory BIST before streaming scan and
-107 min for the reduced large build before memory BIST, on a shared machine, while with
-streaming scan neither finished within about 3 hours 40 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (221 min for the small build with streaming scan on a shared machine,
+while the reduced large build with streaming scan did not finish within 3 hours 45
+minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -243,8 +243,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at 108 data bits, worst setup (slow) / hold (fast) slack with the memory clock 2.0 ns late or early on its bus and chain ports | no negative slack | not measured after routing, +0.28 / +0.20 ns after global routing | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | 0 violations and 0 antenna violations at the end of detailed routing (51,349 cells on a 1,713 x 1,713 um die, after three antenna repair and rerouting rounds), but the layout's finish stage, its unrouted net count and its routed timing had not completed when it was stopped for time | `make pnr` |
-| Small build with memory BIST and streaming scan, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.10 ns (`cut_se` against the domain clocks) / +0.20 ns in the flow's timing after global routing | `make pnr` |
+| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | 51,379 cells on a 1,713 x 1,713 um die, 50,938 signal nets routed and none unrouted, 0 router and 0 antenna violations | `make pnr` (flow and routed timing, whose port check then fails, see Known issues) |
+| Small build with memory BIST and streaming scan, worst setup / hold slack | no negative slack after routing | +1.07 ns / +0.18 ns, every path group | `make pnr` (routed timing) |
 | Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
 | Large build at reduced sizes, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.16 / +0.20 ns in the flow's timing after global routing | `make pnr PNR_BUILD=reduced` |
 
@@ -364,14 +364,17 @@ limit and the APB reset rule were added, which add a few gates.
   and the memory command bus is not compared with the model.
 - The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
   without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
-- Neither layout of this RTL has finished, after two attempts each, so there are no
-  routed DRC, slack or port figures with memory BIST and streaming scan. In the second
-  attempts both builds placed, built their clock trees and routed globally with no
-  overflow and no negative slack in the flow's timing after global routing. The small
-  build's detailed routing ended with 0 router and 0 antenna violations, but its finish
-  stage and routed timing had not completed, and the reduced large build's detailed
-  router had reached 0 violations with its antenna repair and rerouting rounds still
-  running, when the runs were stopped for time after about 3 hours 40 minutes. The first attempts were stopped for time in detailed routing (small build,
+- The small build of this RTL routed whole in 221 minutes (figures above), but the last
+  step of `make pnr`, the port check of `syn/pnr_report.py`, stops with an error on the
+  falling-edge minimum output delay of `ssn_data_out` (`-clock_fall` with a delay of
+  -0.0000), which it does not parse, so `make pnr` fails and the stream and memory BIST
+  port delays of the routed small build are not checked. The reduced large build of
+  this RTL has not finished after two attempts, so it has no routed DRC, slack or port
+  figures. Its second attempt placed, built the clock tree and routed globally with no
+  overflow and no negative slack in the flow's timing after global routing (setup
+  +0.16 ns, hold +0.20 ns), and its detailed router reached 0 violations, with its
+  antenna repair and rerouting rounds still running when it was stopped for time after
+  about 3 hours 45 minutes. The first attempts were stopped for time in detailed routing (small build,
   an earlier streaming RTL) and in global placement (reduced large build). The flow also
   reports one maximum
   capacitance violation after global routing of the reduced large build. Earlier RTL
