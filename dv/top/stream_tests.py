@@ -319,7 +319,8 @@ class StreamTest(CheckedTest):
         self.last_results[plan.die] = result
         return records
 
-    async def refused(self, label, run, sessions, config, packet_cycles, die_index=0):
+    async def refused(self, label, run, sessions, config, packet_cycles, die_index=0,
+                      expected_code=None):
         """A refused START: no test entry, and irq within the check's bound."""
         run = replace(run, irq_en=regs.STICKY_CONFIG_ERROR)
         config.packet_cycles = packet_cycles
@@ -327,6 +328,8 @@ class StreamTest(CheckedTest):
         code = plan.result.error_code
         if not self.expect(code != 0, f"{label}: the model accepts the run"):
             return
+        if expected_code is not None:
+            self.expect(code == expected_code, f"{label}: the model gives code {code}")
         die = self.die(die_index)
         await self.disable_nodes()
         await die.apb.write_all(regs.stream_writes(config))
@@ -570,11 +573,8 @@ class StreamTopUpTest(StreamTest):
                 sessions = [self.topup(run, 2)]
                 label = f"top-up refused at DIV {div}, {packet_cycles}-cycle packets ({term}), " \
                     f"die {die}"
-                config = replace(config, packet_cycles=packet_cycles)
-                code = self.plan(die, run, sessions, config).result.error_code
-                self.expect(code == config_check.STREAM_BANDWIDTH, f"{label}: the model gives "
-                            f"code {code}")
-                await self.refused(label, run, sessions, config, packet_cycles, die_index=die)
+                await self.refused(label, run, sessions, replace(config), packet_cycles,
+                                   die_index=die, expected_code=config_check.STREAM_BANDWIDTH)
 
     def accept_edges_at(self, div_sel):
         """Pairs of INIT and PACKET_CYCLES at the bandwidth rule's accept edge for the top-up
