@@ -107,7 +107,8 @@ The table certifies a channel separation ``SEP(W, b)`` for its first ``2^b`` ent
 and every other parameter is inside its range. Elaboration of an illegal configuration
 fails: the top instantiates a module that does not exist, named
 ``bdf_illegal_configuration``, so every simulator and synthesis tool stops with an error
-that names it. ``SEP`` is 4096 for every width of 24 or more, so all chain counts and
+that names it. The domain tables of In-field test of one domain have their own legal
+region. ``SEP`` is 4096 for every width of 24 or more, so all chain counts and
 lengths are legal there. Below 24 bits the limit falls as chains are added (for example
 ``SEP(16, 5)`` is 511 and ``SEP(16, 9)`` is 31).
 
@@ -257,6 +258,11 @@ Ports
      - see Memory BIST with repair
      - clk
      - memory BIST command bus, memory set and result chain
+   * - ``cut_domain_test``, ``cut_iso``, ``rst_domains``
+     - out
+     - ``NUM_DOMAINS`` each
+     - clk
+     - per-domain test mode, isolation and reset request, see In-field test of one domain
 
 When ``NUM_TP_CTRL`` or ``NUM_TP_OBS`` is zero, the matching port is one bit wide and
 held low.
@@ -449,12 +455,12 @@ Global registers
      - ``RUN_CFG``
      - RW
      - 0
-     - [3:0] ``SESSIONS``, the number of sessions run, starting at session 0
+     - [3:0] ``SESSIONS``, the number of sessions run, starting at session 0, [8] scope (0 whole chip, 1 one domain), [14:12] ``D``
    * - 0x0028
      - ``STATUS``
      - RO
      - 0
-     - [0] busy, [1] test mode, [2] the last run accepted was started from the TAP (kept until the next START), [3] ``rst_req``, [6:4] current session, [11:8] sequencer state
+     - [0] busy, [1] test mode, [2] the last run accepted was started from the TAP (kept until the next START), [3] ``rst_req``, [6:4] current session, [11:8] sequencer state, [12] scope of the run in progress, [15:13] its ``D``
    * - 0x002C
      - ``STICKY``
      - RW1C
@@ -676,6 +682,8 @@ fields other than mode and ``DIAG`` are not checked.
      - memory test only: the algorithm is above 2
    * - 18
      - memory test only: the background set is empty
+   * - 25 to 28
+     - run of one domain only, see In-field test of one domain
 
 A session of ``N`` patterns has ``N`` + 1 loads. Load ``j`` applies pattern ``j`` and
 unloads the response to pattern ``j`` - 1. Load 0 unloads whatever the chains held, so
@@ -2510,3 +2518,283 @@ and the block's timing constraints give the matching port delays.
      - at least 2.0 ns
    * - ``ssn_data_in`` at the port after the rising edge of ``ssn_clk`` (hold)
      - at least 1.0 ns
+
+In-field test of one domain
+===========================
+
+A run has a scope. A whole-chip run, the default and the only scope of every section
+above, tests every domain at once and hands the chip back through a reset of the whole
+CUT. A run of one domain ``D`` tests only domain ``D`` while the car drives. ``D`` is
+isolated from the rest of the chip, tested by BIST sessions with only its clock, scan
+enable and chains taking part, and returned to mission mode through a reset of ``D``
+alone. Every other domain keeps its clock, its state and its function. It never loses a
+clock pulse, never sees scan enable, test mode or a reset from the block, and sees only
+the fixed values of the isolation cells from ``D``.
+
+Parameters
+----------
+
+Four packed tables of ``bdf_lbist_top`` tell the block how the CUT is divided. They are
+integration parameters, fixed when the block is connected to its CUT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Entry ``i``
+     - Width
+     - Large build
+     - Small build
+   * - ``CHAIN_DOMAIN``
+     - domain of chain ``i``, bits [3i+2:3i]
+     - 1536
+     - ``i`` mod 8
+     - ``i`` mod 2
+   * - ``TP_CTRL_DOMAIN``
+     - domain of ``cut_tp_ctrl_en[i]``, bits [3i+2:3i]
+     - 768
+     - ``i`` mod 8
+     - ``i`` mod 2
+   * - ``TP_OBS_DOMAIN``
+     - domain of ``cut_tp_obs_en[i]``, bits [3i+2:3i]
+     - 768
+     - ``i`` mod 8
+     - ``i`` mod 2
+   * - ``DOMAIN_CHAIN_LEN``
+     - ``L_d``, the longest chain of domain ``d``, bits [13d+12:13d]
+     - 104
+     - 1024 for every domain
+     - 256 for both domains
+
+Entries past ``NUM_CHAINS``, ``NUM_TP_CTRL``, ``NUM_TP_OBS`` and ``NUM_DOMAINS`` are
+ignored. Elaboration fails, as for any illegal configuration, unless every used entry of
+the three domain tables is below ``NUM_DOMAINS``, every ``L_d`` is from 2 to
+``MAX_CHAIN_LEN``, and the largest ``L_d`` equals ``MAX_CHAIN_LEN``. ``L_d`` must be at
+least the length of every chain of domain ``d``, which the block cannot check.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``cut_domain_test``
+     - out
+     - ``NUM_DOMAINS``
+     - clk
+     - test mode of each domain: X blocking, functional reset held off, memory collars in test. Equal to ``cut_test_mode`` on every bit in a whole-chip run and while idle. In a run of ``D`` only bit ``D`` rises, and ``cut_test_mode`` stays low.
+   * - ``cut_iso``
+     - out
+     - ``NUM_DOMAINS``
+     - clk
+     - isolation of each domain, high only in a run of that domain
+   * - ``rst_domains``
+     - out
+     - ``NUM_DOMAINS``
+     - clk
+     - domains that ``rst_req`` asks to reset: all ones while idle and in a whole-chip run, only bit ``D`` from the START edge of a run of ``D`` until the edge at which the run returns to idle
+
+While ``rst_n`` is low and after its release until a run starts, ``cut_domain_test`` and
+``cut_iso`` are low and ``rst_domains`` is all ones.
+
+CUT-side rules
+--------------
+
+You must connect the CUT as follows for a run of one domain to be safe.
+
+* While ``cut_iso[d]`` is high, isolation cells hold every signal that enters domain
+  ``d`` from another domain at a fixed value, and every signal that leaves domain ``d``
+  for another domain at the value it has while ``d`` is in functional reset.
+* ``cut_domain_test[d]`` holds the functional reset of domain ``d`` off and blocks its X
+  sources, as ``cut_test_mode`` does for the whole CUT. Connect it instead of
+  ``cut_test_mode`` wherever a domain's own logic is concerned.
+* The reset controller resets exactly the domains whose ``rst_domains`` bit is high
+  when ``rst_req`` rises, holds them in reset while ``rst_ack`` is high, and releases
+  them before it drops ``rst_ack``. It must keep running the other domains.
+* Each memory collar takes its ``test_en`` from ``cut_domain_test`` of the memory's
+  domain (``MEM_DOMAIN``).
+* ``cut_iso`` switches signals that running domains capture in the next ``clk`` cycle,
+  so it is a single-cycle path. The block drives it within 6.0 ns of the ``clk`` edge at
+  its port. The isolation cells, the wiring and the setup of the capturing flop get the
+  remaining 9.6 ns, including any delay of the capturing domain's clock against ``clk``,
+  and must hold for at least 0 ns after the edge.
+* The APB master must not sit in the domain under test. With ``CPU_IN_CUT`` at 1 the
+  APB rules of test mode follow ``cut_test_mode``, which stays low in a run of one domain.
+
+Registers
+---------
+
+``RUN_CFG`` (0x0024) gets two fields and ``STATUS`` (0x0028) two more. The new
+``RUN_CFG`` fields are under the lock like the rest of the register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - ``RUN_CFG``
+     - [8]
+     - scope: 0 whole chip, 1 one domain
+   * - ``RUN_CFG``
+     - [14:12]
+     - ``D``, the domain of a one-domain run
+   * - ``STATUS``
+     - [12]
+     - scope of the run in progress, 0 while idle
+   * - ``STATUS``
+     - [15:13]
+     - ``D`` of the run in progress, 0 while idle or in a whole-chip run
+
+The TAP reaches both through SIB 0 like every global register. ``STATUS`` bit 1 is
+high while any ``cut_domain_test`` bit is high, so it shows test mode in both scopes. The
+isolate and close steps of the entry show sequencer state 2 (enter), and the unisolate
+step of the exit shows state 8 (release).
+
+Configuration check
+-------------------
+
+A run of one domain is checked as a whole-chip run, with the codes below added. Code 25
+is checked after code 4 and before the stream codes 19 to 21. Each session of a run of
+one domain is checked for codes 26, 27 and 28 in this order before any other code of the
+session, and its other codes follow as for a whole-chip run. Stream mode changes none of
+these rules. A refused run leaves every CUT-side output unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check, run of one domain only
+   * - 25
+     - ``D`` is at or above ``NUM_DOMAINS``
+   * - 26
+     - the session is not a BIST session (a top-up session or a diagnostic re-run needs a tester, and a memory session needs the test enable of every collar on the result chain)
+   * - 27
+     - the session's domain set is not exactly ``{D}``
+   * - 28
+     - the session enables a control point ``i`` with ``TP_CTRL_DOMAIN[i]`` not ``D``, or an observe point ``i`` with ``TP_OBS_DOMAIN[i]`` not ``D``
+
+Pattern timeline
+----------------
+
+A run of ``D`` follows the pattern timeline of a whole-chip run with ``L`` =
+``L_D``. Each load has ``L_D`` shift periods, and the pattern period is ``L_D * DIV +
+WN``. Shift pulses reach ``cut_clk[D]`` only, and capture pulses follow ``D``'s
+program. ``cut_se[D]`` follows the rules of ``cut_se`` for a domain in the set.
+``cut_si`` drives every chain as in a whole-chip run, and chains outside ``D`` ignore it
+because their scan enable is low. A chain of ``D`` shorter than ``L_D`` is padded by the
+rule of Loading and unloading a chain at length ``L_D``. An X slice entry at or above
+``L_D`` never matches a slice.
+
+In every unload of a run of ``D``, each chain ``c`` with ``CHAIN_DOMAIN[c]`` not ``D``
+is masked before the compactor, in addition to the static and dynamic masks, because it
+carries functional data of a running domain. Load 0 of each session unloads ``D``'s
+functional state and is not compacted, as in every session.
+
+Every domain ``d`` other than ``D`` keeps its clock gate enable high in every cycle from
+the START edge until the edge at which the run returns to idle, so ``cut_clk[d]``
+follows ``clk`` throughout, and its ``cut_se``, ``cut_domain_test``, ``cut_iso`` and
+``rst_domains`` bits and the enables of its test points stay low.
+
+Entry and exit of a run of one domain
+-------------------------------------
+
+``E`` is the edge at which a whole-chip run would close its clock gates after the
+configuration check. In a run of ``D`` the entry is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Edge
+     - Outputs
+   * - isolate
+     - ``E``
+     - ``cut_iso[D]`` high
+   * - close
+     - ``E + 2``
+     - ``D``'s gate enable low, so the last mission pulse of ``cut_clk[D]`` is at ``E + 2``
+   * - test mode
+     - ``E + 3``
+     - ``cut_domain_test[D]`` high, session 0's test point enables applied
+   * - scan on
+     - ``E + 4``
+     - ``cut_se[D]`` high, session 0's lead-in follows
+
+``D`` therefore runs two mission cycles on isolated inputs before its clock stops.
+After the last session's tail, or after an abort or timeout takes effect, the exit is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Edge
+     - Outputs
+   * - stop
+     - ``X``
+     - ``cut_se[D]`` low, ``D``'s clock already stopped
+   * - request
+     - ``X + 1``
+     - ``rst_req`` high, ``rst_domains`` is bit ``D`` alone
+   * - release
+     - ``Y``, the first edge at which the synchronized ``rst_ack`` is high
+     - ``cut_domain_test[D]`` low, ``D``'s gate open, ``D``'s test point enables low
+   * - unisolate
+     - ``Y + 2``
+     - ``cut_iso[D]`` low
+   * - end request
+     - ``Y + 3``
+     - ``rst_req`` low
+   * - idle
+     - the first edge at which the synchronized ``rst_ack`` is low again
+     - busy low, ``STICKY.done`` set with fail, aborted or timeout as they apply, ``rst_domains`` all ones
+
+``D`` is held in reset and clocked from ``Y`` on, so its functional reset takes hold
+whether it resets synchronously or asynchronously, and its outputs already have their
+reset values when ``cut_iso[D]`` falls. The handshake timeouts of Exit handshake apply
+to both waits.
+
+Handshake retry
+---------------
+
+A handshake timeout in a run of ``D`` leaves ``D`` stopped and isolated and every other
+domain running, and in a whole-chip run leaves the chip in test. In both scopes the
+ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` to rise
+after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
+``K`` drops ``rst_req`` at ``K + 1``. ``rst_req`` rises again at the first edge after
+``K + 1`` at which the synchronized ``rst_ack`` is low, with ``rst_domains`` unchanged,
+and the handshake timeout of that wait starts again. The exit then continues as above.
+An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
+``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
+``STICKY`` bit 5 stays set until software clears it after the run.
+
+Abort, timeout and resets
+-------------------------
+
+An ABORT key, the timeout and a TAP reset of a TAP-started run act in a run of ``D`` as
+in a whole-chip run, at a pattern boundary outside a capture window, and the run leaves
+through the exit of ``D``. An abort during the configuration check of a run of ``D`` ends
+it without touching ``cut_iso``. An abort that becomes pending during the entry lets the
+entry finish and then leaves through the exit of ``D``. ``rst_n`` is part of the chip's
+cold reset, so it resets every domain and ends the run at once, with every output as
+listed under Clocks and resets. The lock refuses writes during a run of ``D`` exactly as
+during a whole-chip run, and reads are answered as always.
+
+Invariants
+----------
+
+The mission-mode invariant is stated per domain, in both scopes:
+
+* ``cut_domain_test[d]`` falls only while ``rst_n`` is low, or while ``rst_ack`` and
+  ``rst_domains[d]`` are both high, and then with ``cut_se[d]`` low.
+* ``cut_se[d]`` is high only while ``cut_domain_test[d]`` is high.
+
+In a run of ``D`` a fourth invariant holds: every other domain's clock gate enable is high
+in every cycle from the START edge until the run is idle again, and its ``cut_se``,
+``cut_domain_test``, ``cut_iso``, ``rst_domains`` and test point enable bits stay low.
+No X reaches the MISR, and ``D`` receives exactly its programmed pulses.

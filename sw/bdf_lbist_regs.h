@@ -151,6 +151,10 @@
 #define BDF_STATUS_SESSION_MASK    (0x7u << BDF_STATUS_SESSION_SHIFT)
 #define BDF_STATUS_STATE_SHIFT     8u
 #define BDF_STATUS_STATE_MASK      (0xFu << BDF_STATUS_STATE_SHIFT)
+#define BDF_STATUS_SCOPE_BIT       12u
+#define BDF_STATUS_SCOPE           (1u << BDF_STATUS_SCOPE_BIT)
+#define BDF_STATUS_DOMAIN_SHIFT    13u
+#define BDF_STATUS_DOMAIN_MASK     (0x7u << BDF_STATUS_DOMAIN_SHIFT)
 
 /* Sequencer states in STATUS */
 #define BDF_SEQ_IDLE         0u
@@ -218,6 +222,10 @@
 #define BDF_CFG_ERR_STREAM_RX_OFF    22u
 #define BDF_CFG_ERR_STREAM_TX_OFF    23u
 #define BDF_CFG_ERR_STREAM_BANDWIDTH 24u
+#define BDF_CFG_ERR_SCOPE_DOMAIN     25u
+#define BDF_CFG_ERR_SCOPE_MODE       26u
+#define BDF_CFG_ERR_SCOPE_SET        27u
+#define BDF_CFG_ERR_SCOPE_TEST_POINT 28u
 
 /* Abort sources in ERROR_INFO */
 #define BDF_ABORT_SRC_NONE      0u
@@ -229,6 +237,10 @@
 /* RUN_CFG fields */
 #define BDF_RUN_SESSIONS_SHIFT 0u
 #define BDF_RUN_SESSIONS_MASK  (0xFu << BDF_RUN_SESSIONS_SHIFT)
+#define BDF_RUN_SCOPE_BIT      8u
+#define BDF_RUN_SCOPE          (1u << BDF_RUN_SCOPE_BIT)
+#define BDF_RUN_DOMAIN_SHIFT   12u
+#define BDF_RUN_DOMAIN_MASK    (0x7u << BDF_RUN_DOMAIN_SHIFT)
 
 /* SHIFT_CFG fields */
 #define BDF_SHIFT_DIV_SHIFT     0u

@@ -47,6 +47,10 @@ localparam [7:0] CFG_ERR_STREAM_FIELD = 8'd21;
 localparam [7:0] CFG_ERR_STREAM_RX_OFF = 8'd22;
 localparam [7:0] CFG_ERR_STREAM_TX_OFF = 8'd23;
 localparam [7:0] CFG_ERR_STREAM_BANDWIDTH = 8'd24;
+localparam [7:0] CFG_ERR_SCOPE_DOMAIN = 8'd25;
+localparam [7:0] CFG_ERR_SCOPE_MODE = 8'd26;
+localparam [7:0] CFG_ERR_SCOPE_SET = 8'd27;
+localparam [7:0] CFG_ERR_SCOPE_TEST_POINT = 8'd28;
 
 // Sequencer states, visible in STATUS
 localparam [3:0] SEQ_IDLE = 4'd0;
@@ -76,6 +80,12 @@ localparam integer MAX_PULSES = 4;
 localparam integer HANDSHAKE_TIMEOUT_CYCLES = 65536;
 localparam integer TIMEOUT_UNIT_CYCLES = 1024;
 localparam integer TAIL_CYCLES = 4;
+
+// Run of one domain
+localparam integer ISO_SETTLE_CYCLES = 2;
+localparam integer ISO_RELEASE_CYCLES = 2;
+localparam integer DOMAIN_FIELD = 3;
+localparam integer DOMAIN_LEN_FIELD = 13;
 
 // Streaming scan
 localparam integer SSN_RX_DEPTH_LOG2 = 5;

@@ -104,6 +104,9 @@ localparam integer RM_STATUS_SESSION_LSB = 4;
 localparam integer RM_STATUS_SESSION_WIDTH = 3;
 localparam integer RM_STATUS_STATE_LSB = 8;
 localparam integer RM_STATUS_STATE_WIDTH = 4;
+localparam integer RM_STATUS_SCOPE_BIT = 12;
+localparam integer RM_STATUS_DOMAIN_LSB = 13;
+localparam integer RM_STATUS_DOMAIN_WIDTH = 3;
 
 // STICKY and IRQ_EN bits
 localparam integer RM_STICKY_DONE_BIT = 0;
@@ -134,6 +137,9 @@ localparam [2:0] RM_ABORT_SRC_STREAM = 3'd4;
 // RUN_CFG fields
 localparam integer RM_RUN_SESSIONS_LSB = 0;
 localparam integer RM_RUN_SESSIONS_WIDTH = 4;
+localparam integer RM_RUN_SCOPE_BIT = 8;
+localparam integer RM_RUN_DOMAIN_LSB = 12;
+localparam integer RM_RUN_DOMAIN_WIDTH = 3;
 
 // SHIFT_CFG fields
 localparam integer RM_SHIFT_DIV_LSB = 0;
