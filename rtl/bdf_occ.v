@@ -6,6 +6,7 @@ module bdf_occ #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   seq_gates_open,
+    input  wire [NUM_DOMAINS-1:0] seq_domain_run,
     input  wire [NUM_DOMAINS-1:0] seq_domains,
     input  wire [           15:0] seq_pulse_count,
     input  wire [           31:0] seq_pulse_start,
@@ -45,12 +46,14 @@ module bdf_occ #(
           (shift_capture_slot >= occ_start) && ({1'b0, shift_capture_slot} < occ_end);
 
       // Gate enable, open after reset for mission mode
+      // A domain left running by a run of one domain keeps its gate open, so its clock never
+      // loses a pulse while the block tests another domain.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           occ_enable_q[domain] <= 1'b1;
         end else begin
-          occ_enable_q[domain] <= seq_gates_open || shift_pulse_early ||
-              occ_capture_hit[domain] || mb_domains_run[domain];
+          occ_enable_q[domain] <= seq_gates_open || !seq_domain_run[domain] ||
+              shift_pulse_early || occ_capture_hit[domain] || mb_domains_run[domain];
         end
       end
 

@@ -4,7 +4,9 @@ module bdf_shift_ctrl #(
     parameter integer NUM_DOMAINS   = 2,
     parameter integer MAX_CHAIN_LEN = 256,
     parameter integer NUM_CHAINS    = 32,
-    parameter integer NUM_CHANNELS  = 2
+    parameter integer NUM_CHANNELS  = 2,
+
+    parameter [103:0] DOMAIN_CHAIN_LEN = 104'd0
 ) (
     input  wire                                                         clk,
     input  wire                                                         rst_n,
@@ -12,6 +14,8 @@ module bdf_shift_ctrl #(
     input  wire                                                         seq_stop,
     input  wire                                                         seq_load_last,
     input  wire                                                         seq_scan_on,
+    input  wire                                                         seq_scope,
+    input  wire [                                                  2:0] seq_scope_domain,
     input  wire [                                                  1:0] seq_div_sel,
     input  wire [                                                  3:0] seq_se_pre,
     input  wire [                                                  3:0] seq_se_post,
@@ -53,6 +57,7 @@ module bdf_shift_ctrl #(
 
   localparam integer SLICE_BITS = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1;
   localparam integer GAP_BITS = 8;
+  localparam integer MAX_DOMAINS = 8;
   localparam integer LOAD_LAST_PERIOD = MAX_CHAIN_LEN - 2;
   localparam [SLICE_BITS-1:0] SLICE_BEFORE_LAST = LOAD_LAST_PERIOD[SLICE_BITS-1:0];
   localparam [GAP_BITS-1:0] TAIL_LENGTH = TAIL_CYCLES[GAP_BITS-1:0];
@@ -179,6 +184,35 @@ module bdf_shift_ctrl #(
   wire shift_lead_hold = (shift_state_q == SHIFT_LEAD) && (shift_lead_extra_q != 14'd0);
   wire shift_in_lead = (shift_state_q == SHIFT_LEAD) && !shift_lead_hold;
 
+  // Load length of each domain
+  // A domain that is not built, or a field outside 2 to MAX_CHAIN_LEN, gives the full length.
+  // Only the top level checks the table, so a unit bench can leave it at zero.
+  wire [SLICE_BITS*MAX_DOMAINS-1:0] shift_domain_last;
+
+  genvar domain;
+  generate
+    for (domain = 0; domain < MAX_DOMAINS; domain = domain + 1) begin : g_domain_length
+      localparam integer LENGTH = {19'd0, DOMAIN_CHAIN_LEN[DOMAIN_LEN_FIELD*domain+:DOMAIN_LEN_FIELD]};
+      localparam integer LAST = ((domain < NUM_DOMAINS) && (LENGTH >= 2) &&
+          (LENGTH <= MAX_CHAIN_LEN)) ? LENGTH - 2 : LOAD_LAST_PERIOD;
+      localparam [SLICE_BITS-1:0] LAST_SLICE = LAST[SLICE_BITS-1:0];
+
+      assign shift_domain_last[SLICE_BITS*domain+:SLICE_BITS] = LAST_SLICE;
+    end
+  endgenerate
+
+  // Take the load length at session start
+  reg [SLICE_BITS-1:0] shift_load_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_load_last_q <= SLICE_BEFORE_LAST;
+    end else if ((shift_state_q == SHIFT_IDLE) && seq_sess_start) begin
+      shift_load_last_q <= seq_scope ?
+          shift_domain_last[SLICE_BITS*seq_scope_domain+:SLICE_BITS] : SLICE_BEFORE_LAST;
+    end
+  end
+
   // Ask the stream for a word or a free entry only in stream mode
   wire shift_stream_topup = ssn_stream && shift_topup_q;
   wire shift_stream_rerun = ssn_stream && shift_rerun_q;
@@ -199,7 +233,7 @@ module bdf_shift_ctrl #(
   wire shift_period_wait = shift_load_wait || shift_raw_wait;
   wire shift_slice_go = shift_slice_phase && !shift_load_wait;
   wire shift_unload_go = shift_unload_phase && !shift_raw_wait;
-  wire shift_load_end = shift_slice_go && (shift_slice_index == SLICE_BEFORE_LAST);
+  wire shift_load_end = shift_slice_go && (shift_slice_index == shift_load_last_q);
 
   // Step INIT in order, each step no earlier than its pin-mode edge and later by the cycles
   // that the steps before it waited
@@ -435,6 +469,15 @@ module bdf_shift_ctrl #(
     end
   end
 
+  // Keep scan enable of the running domains low in a run of one domain
+  wire [NUM_DOMAINS-1:0] shift_scope_run;
+
+  generate
+    for (domain = 0; domain < NUM_DOMAINS; domain = domain + 1) begin : g_scope_run
+      assign shift_scope_run[domain] = !seq_scope || (seq_scope_domain == domain);
+    end
+  endgenerate
+
   // Drop scan enable for the capture slots of the domains in the set
   reg [NUM_DOMAINS-1:0] shift_se_q;
 
@@ -442,7 +485,8 @@ module bdf_shift_ctrl #(
     if (!rst_n) begin
       shift_se_q <= {NUM_DOMAINS{1'b0}};
     end else begin
-      shift_se_q <= {NUM_DOMAINS{seq_scan_on}} & ~({NUM_DOMAINS{shift_se_low_next}} & seq_domains);
+      shift_se_q <= {NUM_DOMAINS{seq_scan_on}} & shift_scope_run &
+          ~({NUM_DOMAINS{shift_se_low_next}} & seq_domains);
     end
   end
 

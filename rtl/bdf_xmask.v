@@ -4,13 +4,17 @@ module bdf_xmask #(
     parameter integer NUM_CHAINS    = 32,
     parameter integer MAX_CHAIN_LEN = 256,
     parameter integer PRPG_WIDTH    = 32,
-    parameter integer SLICE_BITS    = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1
+    parameter integer SLICE_BITS    = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1,
+
+    parameter [1535:0] CHAIN_DOMAIN = 1536'd0
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire [NUM_CHAINS-1:0] rf_static_mask,
     input  wire [           1:0] seq_mode,
     input  wire                  seq_dyn_mask,
+    input  wire                  seq_scope,
+    input  wire [           2:0] seq_scope_domain,
     input  wire [PRPG_WIDTH-1:0] seq_mask_seed,
     input  wire [         127:0] seq_xslice,
     input  wire [PRPG_WIDTH-1:0] prpg_mask_seed,
@@ -139,12 +143,30 @@ module bdf_xmask #(
 
   assign xmask_dyn_en = seq_dyn_mask && (xmask_listed_q || (xmask_topup && xmask_top_q));
 
+  // Mask the chains of running domains in a run of one domain
+  reg [NUM_CHAINS-1:0] xmask_outside_q;
+
+  genvar chain;
+  generate
+    for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_chain
+      localparam [DOMAIN_FIELD-1:0] CHAIN_OWNER = CHAIN_DOMAIN[DOMAIN_FIELD*chain+:DOMAIN_FIELD];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xmask_outside_q[chain] <= 1'b0;
+        end else begin
+          xmask_outside_q[chain] <= seq_scope && (seq_scope_domain != CHAIN_OWNER);
+        end
+      end
+    end
+  endgenerate
+
   // Align the mask with the unload sample
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xmask_bits_q <= {NUM_CHAINS{1'b0}};
     end else if (shift_slice) begin
-      xmask_bits_q <= rf_static_mask | ({NUM_CHAINS{xmask_dyn_en}} & xmask_sel);
+      xmask_bits_q <= rf_static_mask | xmask_outside_q | ({NUM_CHAINS{xmask_dyn_en}} & xmask_sel);
     end
   end
 

@@ -4,11 +4,15 @@ module bdf_occ_checker #(
     parameter integer NUM_DOMAINS   = 2,
     parameter integer MAX_CHAIN_LEN = 256,
     parameter integer NUM_CHAINS    = 32,
-    parameter integer NUM_CHANNELS  = 2
+    parameter integer NUM_CHANNELS  = 2,
+
+    parameter [103:0] DOMAIN_CHAIN_LEN = 104'd0
 ) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   seq_gates_open,
+    input wire                   seq_scope,
+    input wire [            2:0] seq_scope_domain,
     input wire [            1:0] seq_div_sel,
     input wire [            3:0] seq_se_pre,
     input wire [            4:0] seq_nslot,
@@ -38,6 +42,15 @@ module bdf_occ_checker #(
 
   logic [3:0] div;
   logic [3:0] half;
+  logic [12:0] domain_length;
+  logic [LOAD_BITS-1:0] load_length;
+
+  // A table field of zero stands for the full length, so a unit bench can leave it empty
+  always_comb begin
+    domain_length = DOMAIN_CHAIN_LEN[13*seq_scope_domain+:13];
+    load_length = (seq_scope && domain_length != 13'd0) ? LOAD_BITS'(domain_length) :
+        LOAD_BITS'(MAX_CHAIN_LEN);
+  end
 
   always_comb begin
     case (seq_div_sel)
@@ -70,7 +83,7 @@ module bdf_occ_checker #(
       shift_stretch_q <= ssn_stream && (shift_load_wait || shift_raw_wait);
       if (shift_load_start || shift_raw_first) begin
         shift_wait_q <= half - 4'd1;
-        shift_left_q <= shift_raw_first ? LOAD_BITS'(RAW_PERIODS) : LOAD_BITS'(MAX_CHAIN_LEN);
+        shift_left_q <= shift_raw_first ? LOAD_BITS'(RAW_PERIODS) : load_length;
       end else if (shift_cut) begin
         shift_wait_q <= 4'd0;
         shift_left_q <= '0;
@@ -99,12 +112,17 @@ module bdf_occ_checker #(
   logic [4*NUM_DOMAINS-1:0] pulse_start_q;
   logic gates_open_q;
   logic [NUM_DOMAINS-1:0] memory_run_q;
+  logic [NUM_DOMAINS-1:0] running_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       memory_run_q <= '0;
+      running_q <= '0;
     end else begin
       memory_run_q <= mb_domains_run;
+      for (int index = 0; index < NUM_DOMAINS; index++) begin
+        running_q[index] <= seq_scope && (seq_scope_domain != 3'(index));
+      end
     end
   end
 
@@ -162,8 +180,8 @@ module bdf_occ_checker #(
       assign end_edge = first_edge + 6'(count);
       assign capture_expected = domains_q[domain] && capture_age_q != 6'd0 &&
           capture_age_q >= first_edge && capture_age_q < end_edge;
-      assign capture_pulse = occ_enable[domain] && !gates_open_q && !shift_expected &&
-          capture_age_q != 6'd0;
+      assign capture_pulse = occ_enable[domain] && !gates_open_q && !running_q[domain] &&
+          !shift_expected && capture_age_q != 6'd0;
 
       // Count the capture pulses of each window
       always_ff @(posedge clk) begin
@@ -180,6 +198,10 @@ module bdf_occ_checker #(
       mission_pass_through :
       assert property (@(posedge clk) disable iff (!rst_n) gates_open_q |-> occ_enable[domain]);
 
+      // A domain left running by a run of one domain keeps every clk pulse
+      running_pass_through :
+      assert property (@(posedge clk) disable iff (!rst_n) running_q[domain] |-> occ_enable[domain]);
+
       // Every domain gets every shift pulse
       shift_pulse_present :
       assert property (@(posedge clk) disable iff (!rst_n) shift_expected |-> occ_enable[domain]);
@@ -187,7 +209,8 @@ module bdf_occ_checker #(
       // Shift pulses are one clk period wide
       shift_pulse_single :
       assert property (@(posedge clk) disable iff (!rst_n)
-          shift_expected && !gates_open_q |=> !occ_enable[domain] || gates_open_q);
+          shift_expected && !gates_open_q && !running_q[domain] |=>
+          !occ_enable[domain] || gates_open_q || running_q[domain]);
 
       // Programmed capture pulses all come, in consecutive cycles from START_d
       capture_pulse_present :
@@ -197,7 +220,7 @@ module bdf_occ_checker #(
       // session, which come two edges after the run domain bit
       no_stray_pulse :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !gates_open_q && occ_enable[domain] |->
+          !gates_open_q && !running_q[domain] && occ_enable[domain] |->
           shift_expected || capture_expected || memory_run_q[domain]);
 
       memory_run_pulse :
@@ -207,8 +230,8 @@ module bdf_occ_checker #(
       // A domain outside the set gets no capture pulse
       outside_set_no_capture :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !domains_q[domain] && capture_age_q != 6'd0 && !gates_open_q && !shift_expected &&
-          !memory_run_q[domain] |-> !occ_enable[domain]);
+          !domains_q[domain] && capture_age_q != 6'd0 && !gates_open_q && !running_q[domain] &&
+          !shift_expected && !memory_run_q[domain] |-> !occ_enable[domain]);
 
       // Exactly COUNT_d capture pulses per window
       capture_count_exact :

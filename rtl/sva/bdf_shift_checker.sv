@@ -4,12 +4,16 @@ module bdf_shift_checker #(
     parameter integer NUM_DOMAINS   = 2,
     parameter integer MAX_CHAIN_LEN = 256,
     parameter integer NUM_CHAINS    = 32,
-    parameter integer NUM_CHANNELS  = 2
+    parameter integer NUM_CHANNELS  = 2,
+
+    parameter [103:0] DOMAIN_CHAIN_LEN = 104'd0
 ) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   seq_sess_start,
     input wire                   seq_scan_on,
+    input wire                   seq_scope,
+    input wire [            2:0] seq_scope_domain,
     input wire [            1:0] seq_div_sel,
     input wire [            3:0] seq_se_pre,
     input wire [            3:0] seq_se_post,
@@ -52,6 +56,21 @@ module bdf_shift_checker #(
   localparam integer RAW_PERIODS = ((NUM_CHAINS + NUM_CHANNELS - 1) / NUM_CHANNELS) *
       (MAX_CHAIN_LEN + 1);
 
+  // Load length and scanned domains of the run
+  // A table field of zero stands for the full length, so a unit bench can leave it empty.
+  logic [31:0] load_length;
+  logic [12:0] domain_length;
+  logic [NUM_DOMAINS-1:0] scan_domains;
+
+  always_comb begin
+    domain_length = DOMAIN_CHAIN_LEN[13*seq_scope_domain+:13];
+    load_length = (seq_scope && domain_length != 13'd0) ? 32'(domain_length) :
+        32'(MAX_CHAIN_LEN);
+    for (int index = 0; index < NUM_DOMAINS; index++) begin
+      scan_domains[index] = !seq_scope || (seq_scope_domain == 3'(index));
+    end
+  end
+
   // Session constants
   logic [3:0] div;
   logic [3:0] half;
@@ -76,7 +95,7 @@ module bdf_shift_checker #(
     topup = (seq_mode == MODE_TOPUP);
     rerun = (seq_mode == MODE_RERUN);
     window_expected = (topup && seq_init > window_min) ? seq_init : window_min;
-    period = 32'(MAX_CHAIN_LEN) * 32'(div) + 32'(seq_window) +
+    period = load_length * 32'(div) + 32'(seq_window) +
         (rerun ? 32'(RAW_PERIODS) * 32'(div) : 32'd0);
   end
 
@@ -232,7 +251,11 @@ module bdf_shift_checker #(
   se_high_otherwise :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       seq_scan_on
-  ) && !mb_active |-> (cut_se | (domains_q & {NUM_DOMAINS{capture_low}})) == '1);
+  ) && !mb_active |-> (cut_se | ~scan_domains | (domains_q & {NUM_DOMAINS{capture_low}})) == '1);
+
+  // Domains that keep running in a run of one domain never see scan enable
+  se_low_outside_run :
+  assert property (@(posedge clk) disable iff (!rst_n) (cut_se & ~scan_domains) == '0);
 
   se_low_without_scan :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(seq_scan_on) |-> cut_se == '0);
@@ -333,7 +356,7 @@ module bdf_shift_checker #(
   // Every load has L shift pulses
   shift_pulses_per_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_window_w0 || (shift_tail_w0 && !rerun) |-> shift_count_q == 32'(MAX_CHAIN_LEN));
+      shift_window_w0 || (shift_tail_w0 && !rerun) |-> shift_count_q == load_length);
 
   // Words are taken and raw words pushed only where the stream has them
   rx_take_with_word :

@@ -4,13 +4,17 @@ module bdf_xmask_checker #(
     parameter integer NUM_CHAINS    = 32,
     parameter integer MAX_CHAIN_LEN = 256,
     parameter integer PRPG_WIDTH    = 32,
-    parameter integer SLICE_BITS    = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1
+    parameter integer SLICE_BITS    = (MAX_CHAIN_LEN > 2) ? $clog2(MAX_CHAIN_LEN) : 1,
+
+    parameter [1535:0] CHAIN_DOMAIN = 1536'd0
 ) (
     input wire                  clk,
     input wire                  rst_n,
     input wire [NUM_CHAINS-1:0] rf_static_mask,
     input wire [           1:0] seq_mode,
     input wire                  seq_dyn_mask,
+    input wire                  seq_scope,
+    input wire [           2:0] seq_scope_domain,
     input wire [PRPG_WIDTH-1:0] seq_mask_seed,
     input wire [         127:0] seq_xslice,
     input wire [PRPG_WIDTH-1:0] prpg_mask_seed,
@@ -70,14 +74,24 @@ module bdf_xmask_checker #(
     assign selected[chain] = ^(xmask_lfsr & PS_TAPS[64*chain+:PRPG_WIDTH]);
   end
 
+  // Chains of the domains that keep running in a run of one domain
+  logic [NUM_CHAINS-1:0] outside;
+  logic [NUM_CHAINS-1:0] fixed;
+
+  for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_outside
+    assign outside[chain] = seq_scope && (CHAIN_DOMAIN[3*chain+:3] != seq_scope_domain);
+  end
+
+  assign fixed = rf_static_mask | outside;
+
   // Step the mask state the way the ring does
   assign stepped = {xmask_lfsr[PRPG_WIDTH-2:0], 1'b0} ^
       ({PRPG_WIDTH{xmask_lfsr[PRPG_WIDTH-1]}} & POLY_MASK[PRPG_WIDTH-1:0]);
 
   // Keep the values of the previous cycle
   always_ff @(posedge clk) begin
-    static_past_q      <= rf_static_mask;
-    expected_past_q    <= rf_static_mask | ({NUM_CHAINS{enabled}} & selected);
+    static_past_q      <= fixed;
+    expected_past_q    <= fixed | ({NUM_CHAINS{enabled}} & selected);
     stepped_past_q     <= stepped;
     lfsr_past_q        <= xmask_lfsr;
     topup_clear_past_q <= shift_topup_clear;
@@ -89,12 +103,13 @@ module bdf_xmask_checker #(
   xmask_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(xmask_bits));
 
-  // Every statically masked chain is masked in every slice
+  // Every statically masked chain, and every chain outside a run's domain, is masked in every
+  // slice
   xmask_static_honoured :
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_slice |=> &(xmask_bits | ~static_past_q));
 
-  // Outside the enabled slices the mask is exactly the static mask
+  // Outside the enabled slices the mask is exactly the static and domain mask
   xmask_dynamic_only_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_slice && !enabled |=> xmask_bits == static_past_q);

@@ -2,7 +2,9 @@
 
 module tb_occ #(
     parameter integer NUM_DOMAINS   = 2,
-    parameter integer MAX_CHAIN_LEN = 8
+    parameter integer MAX_CHAIN_LEN = 8,
+
+    parameter [103:0] DOMAIN_CHAIN_LEN = 104'd0
 ) (
     input  wire                                                         clk,
     input  wire                                                         rst_n,
@@ -10,6 +12,9 @@ module tb_occ #(
     input  wire                                                         seq_stop,
     input  wire                                                         seq_scan_on,
     input  wire                                                         seq_gates_open,
+    input  wire                                                         seq_scope,
+    input  wire [                                                  2:0] seq_scope_domain,
+    input  wire [                                      NUM_DOMAINS-1:0] seq_domain_run,
     input  wire [                                                  1:0] seq_div_sel,
     input  wire [                                                  3:0] seq_se_pre,
     input  wire [                                                  3:0] seq_se_post,
@@ -60,8 +65,9 @@ module tb_occ #(
   wire shift_cut;
 
   bdf_shift_ctrl #(
-      .NUM_DOMAINS  (NUM_DOMAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
+      .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
   ) u_shift_ctrl (
       .clk                (tb_clk),
       .rst_n              (rst_n),
@@ -75,6 +81,8 @@ module tb_occ #(
       .seq_stop           (seq_stop),
       .seq_load_last      (1'b0),
       .seq_scan_on        (seq_scan_on),
+      .seq_scope          (seq_scope),
+      .seq_scope_domain   (seq_scope_domain),
       .seq_div_sel        (seq_div_sel),
       .seq_se_pre         (seq_se_pre),
       .seq_se_post        (seq_se_post),
@@ -112,6 +120,7 @@ module tb_occ #(
       .clk                (tb_clk),
       .rst_n              (rst_n),
       .seq_gates_open     (seq_gates_open),
+      .seq_domain_run     (seq_domain_run),
       .seq_domains        (seq_domains),
       .seq_pulse_count    (seq_pulse_count),
       .seq_pulse_start    (seq_pulse_start),
@@ -123,14 +132,17 @@ module tb_occ #(
   );
 
   bdf_shift_checker #(
-      .NUM_DOMAINS  (NUM_DOMAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
+      .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
   ) u_shift_checker (
       .clk                (tb_clk),
       .rst_n              (rst_n),
       .mb_active          (1'b0),
       .seq_sess_start     (seq_sess_start),
       .seq_scan_on        (seq_scan_on),
+      .seq_scope          (seq_scope),
+      .seq_scope_domain   (seq_scope_domain),
       .seq_div_sel        (seq_div_sel),
       .seq_se_pre         (seq_se_pre),
       .seq_se_post        (seq_se_post),
@@ -167,12 +179,15 @@ module tb_occ #(
   );
 
   bdf_occ_checker #(
-      .NUM_DOMAINS  (NUM_DOMAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN)
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .MAX_CHAIN_LEN   (MAX_CHAIN_LEN),
+      .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
   ) u_occ_checker (
       .clk             (tb_clk),
       .rst_n           (rst_n),
       .seq_gates_open  (seq_gates_open),
+      .seq_scope       (seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .seq_div_sel     (seq_div_sel),
       .seq_se_pre      (seq_se_pre),
       .seq_nslot       (seq_nslot),

@@ -34,6 +34,9 @@ class OccBench:
         self.log = dut._log
         self.num_domains = len(dut.cut_clk)
         self.chain_length = int(cocotb.plusargs["max_chain_len"])
+        self.domain_lengths = [int(v) for v in cocotb.plusargs["domain_chain_len"].split(",")]
+        self.scope = None
+        self.scope_at = {}
         self.cycle = -1
         self.edge_cycle = {}
         self.records = {}
@@ -65,6 +68,7 @@ class OccBench:
         dut.seq_stop.value = 0
         dut.seq_scan_on.value = 0
         dut.seq_gates_open.value = 1
+        self.drive_scope()
         await Timer(CLOCK_PERIOD_PS, unit="ps")
         dut.rst_n.value = 0
         await Timer(CLOCK_PERIOD_PS, unit="ps")
@@ -75,6 +79,17 @@ class OccBench:
             await RisingEdge(dut.clk)
         await Timer(QUARTER_PS, unit="ps")
         dut.rst_n.value = 1
+
+    # Drive the run scope as the sequencer does: a run of D leaves every other domain running
+    def drive_scope(self):
+        dut = self.dut
+        everyone = (1 << self.num_domains) - 1
+        dut.seq_scope.value = int(self.scope is not None)
+        dut.seq_scope_domain.value = 0 if self.scope is None else self.scope
+        dut.seq_domain_run.value = everyone if self.scope is None else 1 << self.scope
+
+    def load_length(self, scope):
+        return self.chain_length if scope is None else self.domain_lengths[scope]
 
     def drive_idle_fields(self):
         dut = self.dut
@@ -133,8 +148,10 @@ class OccBench:
         dut.seq_sess_start.value = self.sess_start
         dut.seq_gates_open.value = self.gates_open
         dut.seq_scan_on.value = self.scan_on
+        self.drive_scope()
         self.gates_open_at[self.cycle] = self.gates_open
         self.scan_on_at[self.cycle] = self.scan_on
+        self.scope_at[self.cycle] = self.scope
         await ReadOnly()
         record = {name: int(getattr(dut, name).value) for name in STROBES}
         record["shift_slice_index"] = int(dut.shift_slice_index.value)
@@ -183,8 +200,9 @@ class OccBench:
             assert self.cycle - start_cycle < LEAD_LIMIT, "no lead-in W0 strobe after seq_sess_start"
             record = await self.tick()
         timeline = build_timeline(
-            config, self.chain_length, self.num_domains, start_cycle, self.cycle, plan
+            config, self.load_length(self.scope), self.num_domains, start_cycle, self.cycle, plan
         )
+        timeline.scope = self.scope
         self.plan_end = timeline.done_cycle
         early_events = [
             cycle
@@ -228,6 +246,7 @@ class OccBench:
         self.plan = None
         self.gates_open = 1
         self.scan_on = 0
+        self.scope = None
         await self.idle(cycles)
         released = self.cycle
         await Timer(QUARTER_PS, unit="ps")
@@ -281,9 +300,10 @@ class OccBench:
                         f"expected {capture_slot[cycle]}"
                     )
             scan_enable = 0
+            scope = self.scope_at[cycle - 1]
             if self.scan_on_at[cycle - 1] and not in_reset:
                 for domain in range(self.num_domains):
-                    if cycle not in se_low[domain]:
+                    if cycle not in se_low[domain] and scope in (None, domain):
                         scan_enable |= 1 << domain
             if record["cut_se"] != scan_enable:
                 mismatches.append(
@@ -302,8 +322,10 @@ class OccBench:
                     continue
                 observed.add(self.edge_cycle[rise])
             for edge in range(first_edge, last_edge + 1):
+                scope = self.scope_at.get(edge - 2)
                 want = (
                     self.gates_open_at.get(edge - 2, 0) == 1
+                    or (scope is not None and scope != domain)
                     or edge in pulses[domain]
                     or edge in self.reset_edges
                 )
@@ -334,8 +356,9 @@ class OccBench:
             config = timeline.config
             if getattr(timeline, "cut_at", None) is not None:
                 continue
-            target = (self.chain_length * config.div + config.window) * CLOCK_PERIOD_PS
-            rises = self.rises[0]
+            scope = timeline.scope
+            target = (self.load_length(scope) * config.div + config.window) * CLOCK_PERIOD_PS
+            rises = self.rises[0 if scope is None else scope]
             firsts = [edge_time[edge] for edge in timeline.load_first_edges]
             for first, second in zip(firsts, firsts[1:]):
                 assert first in rises and second in rises
@@ -347,6 +370,8 @@ class OccBench:
                 low = edge_time[last_edge]
                 high = edge_time.get(next_edge, float("inf"))
                 for domain in range(self.num_domains):
+                    if scope not in (None, domain):
+                        continue
                     captures = [t for t in self.rises[domain] if low < t < high]
                     want = config.counts[domain] if domain in config.domains else 0
                     assert len(captures) == want, (
@@ -550,12 +575,68 @@ async def random_sessions(dut):
     await run_all(bench, sessions)
 
 
+@cocotb.test()
+async def domain_runs(dut):
+    bench = OccBench(dut)
+    await bench.start()
+    nd = bench.num_domains
+    rng = random.Random(70 + nd + 100 * bench.chain_length)
+    await bench.idle(4)
+    for domain in range(nd):
+        bench.log.info("run of domain %d, %d shift periods per load", domain,
+                       bench.domain_lengths[domain])
+
+        # The scope rises at START, before the gates close, and falls after they open
+        bench.scope = domain
+        await bench.idle(2)
+        sessions = []
+        for div_sel in range(3):
+            own = make_config(nd, div_sel, 1 + div_sel, 1, {domain: (div_sel, 2 + div_sel % 3)})
+            sessions.append((own, end_after(2), 1))
+        config = make_config(nd, rng.randrange(3), 2, 3, {domain: (rng.randint(0, 4), 4)})
+        sessions.append((config, StopPlan(holds=[("point1", 0, 0)]), 0))
+        sessions.append((config, StopPlan(holds=[("point2", 0, -1)]), 1))
+        await bench.enter_test()
+        for config, plan, setup in sessions:
+            await bench.run_session(config, plan, setup)
+            await bench.idle(2)
+        await bench.exit_test()
+        bench.scope = None
+        await bench.idle(3)
+
+        # A whole-chip session between the runs loads every chain at full length
+        await bench.enter_test()
+        whole = make_config(nd, 0, 1, 1, {d: (d % 4, 1) for d in range(nd)})
+        await bench.run_session(whole, end_after(2))
+        await bench.idle(2)
+        await bench.exit_test()
+
+    # Reset in the middle of a run of the last domain, then a whole-chip session
+    bench.scope = nd - 1
+    await bench.idle(1)
+    await bench.enter_test()
+    config = make_config(nd, 1, 1, 1, {nd - 1: (0, 2)})
+    await bench.run_session(config, end_after(3), reset_after=config.window + 7)
+    bench.gates_open = 0
+    bench.scan_on = 1
+    await bench.run_session(make_config(nd, 0, 1, 1, {0: (0, 1)}), end_after(1), setup_cycles=0)
+    await bench.exit_test()
+    bench.check()
+
+
+def domain_lengths(num_domains, chain_length):
+    """Unequal L_d between 2 and MAX_CHAIN_LEN, with domain 0 at full length."""
+    return [chain_length] + [2 + (3 * d) % (chain_length - 1) for d in range(1, num_domains)]
+
+
 @pytest.mark.parametrize(
     ("num_domains", "chain_length"),
     [(1, 2), (3, 16), (8, 5)],
 )
 def test_bdf_occ(num_domains, chain_length, **kwargs):
     rtl = REPO_ROOT / "rtl"
+    lengths = domain_lengths(num_domains, chain_length)
+    packed = sum(length << (13 * domain) for domain, length in enumerate(lengths))
     run_cocotb(
         "tb_occ",
         [
@@ -568,8 +649,10 @@ def test_bdf_occ(num_domains, chain_length, **kwargs):
         ],
         __name__,
         includes=[rtl / "include"],
-        parameters={"NUM_DOMAINS": num_domains, "MAX_CHAIN_LEN": chain_length},
-        plusargs=[f"+max_chain_len={chain_length}"],
+        parameters={"NUM_DOMAINS": num_domains, "MAX_CHAIN_LEN": chain_length,
+                    "DOMAIN_CHAIN_LEN": f"104'h{packed:x}"},
+        plusargs=[f"+max_chain_len={chain_length}",
+                  f"+domain_chain_len={','.join(str(length) for length in lengths)}"],
         **kwargs,
     )
 
