@@ -192,7 +192,9 @@ module bdf_shift_ctrl #(
   genvar domain;
   generate
     for (domain = 0; domain < MAX_DOMAINS; domain = domain + 1) begin : g_domain_length
-      localparam integer LENGTH = {19'd0, DOMAIN_CHAIN_LEN[DOMAIN_LEN_FIELD*domain+:DOMAIN_LEN_FIELD]};
+      localparam integer LENGTH = {
+        19'd0, DOMAIN_CHAIN_LEN[DOMAIN_LEN_FIELD*domain+:DOMAIN_LEN_FIELD]
+      };
       localparam integer LAST = ((domain < NUM_DOMAINS) && (LENGTH >= 2) &&
           (LENGTH <= MAX_CHAIN_LEN)) ? LENGTH - 2 : LOAD_LAST_PERIOD;
       localparam [SLICE_BITS-1:0] LAST_SLICE = LAST[SLICE_BITS-1:0];

@@ -64,8 +64,7 @@ module bdf_shift_checker #(
 
   always_comb begin
     domain_length = DOMAIN_CHAIN_LEN[13*seq_scope_domain+:13];
-    load_length = (seq_scope && domain_length != 13'd0) ? 32'(domain_length) :
-        32'(MAX_CHAIN_LEN);
+    load_length   = (seq_scope && domain_length != 13'd0) ? 32'(domain_length) : 32'(MAX_CHAIN_LEN);
     for (int index = 0; index < NUM_DOMAINS; index++) begin
       scan_domains[index] = !seq_scope || (seq_scope_domain == 3'(index));
     end
