@@ -2572,6 +2572,11 @@ the three domain tables is below ``NUM_DOMAINS``, every ``L_d`` is from 2 to
 ``MAX_CHAIN_LEN``, and the largest ``L_d`` equals ``MAX_CHAIN_LEN``. ``L_d`` must be at
 least the length of every chain of domain ``d``, which the block cannot check.
 
+The shipped file lists set the values in the table. The block's own defaults put every
+chain and test point in domain 0 and set every ``L_d`` to ``MAX_CHAIN_LEN``, which is
+legal for any sizes. With the defaults, a run of any domain other than 0 masks every
+chain and compacts nothing.
+
 Ports
 -----
 

@@ -222,6 +222,45 @@ Clock gating
 domain's program. The flop drives ``bdf_clock_gate``, whose latch is open while ``clk``
 is low, so a flop that is high in cycle ``P - 1`` gives exactly one pulse at edge ``P``.
 
+Run of one domain
+=================
+
+In a run of one domain ``D`` the sequencer holds ``seq_scope`` high, ``seq_scope_domain``
+at ``D`` and ``seq_domain_run`` at bit ``D`` alone, from the START edge until it is idle
+again. The datapath units treat all three as constants of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change in a run of ``D``
+   * - ``bdf_occ``
+     - The gate enable of every domain whose ``seq_domain_run`` bit is low is forced
+       high, so its ``cut_clk`` follows ``clk`` and ``seq_gates_open`` governs ``D``
+       alone. Shift and capture pulses therefore show only on ``cut_clk[D]``.
+   * - ``bdf_shift_ctrl``
+     - ``shift_load_last_q`` takes ``L_D - 2`` from ``DOMAIN_CHAIN_LEN`` at
+       ``seq_sess_start``, or ``MAX_CHAIN_LEN - 2`` in a whole-chip run, and ends each
+       load when the slice index reaches it. The scan enable register is masked with
+       the run's domain, so ``cut_se`` of every running domain stays low.
+   * - ``bdf_xmask``
+     - ``xmask_outside_q`` has one bit per chain, high when the chain's
+       ``CHAIN_DOMAIN`` entry is not ``D``. It is ORed into ``xmask_bits`` at every
+       slice edge with the static and dynamic masks.
+
+Every other timeline edge is counted from a slice edge or from ``W0``, so it keeps its
+rule at ``L_D``. The raw unload length stays at ``MAX_CHAIN_LEN``, because the
+configuration check refuses a re-run in a run of one domain. An X slice entry at or
+above ``L_D`` never matches, because the slice index stops at ``L_D - 1`` and the
+look-ahead match for the slice after the last is replaced at ``W0``.
+
+``bdf_lbist_top`` fails elaboration through ``bdf_illegal_configuration`` when a used
+entry of ``CHAIN_DOMAIN``, ``TP_CTRL_DOMAIN`` or ``TP_OBS_DOMAIN`` is at or above
+``NUM_DOMAINS``, when an ``L_d`` of a built domain is outside 2 to ``MAX_CHAIN_LEN``, or
+when no ``L_d`` equals ``MAX_CHAIN_LEN``. The new ports ``cut_domain_test``, ``cut_iso``
+and ``rst_domains`` are the sequencer's registers ``seq_domain_test``, ``seq_iso`` and
+``seq_rst_domains`` without further logic.
+
 Test access
 ===========
 

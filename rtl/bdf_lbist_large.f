@@ -16,4 +16,8 @@
 -GMEM_ADDR_WIDTH=80\'h610CD29D2B4298E4298E
 -GMEM_DOMAIN=48\'hFAC688FAC688
 -GMBIST_PIPE=2
+-GCHAIN_DOMAIN=1536\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688
+-GTP_CTRL_DOMAIN=768\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688
+-GTP_OBS_DOMAIN=768\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688
+-GDOMAIN_CHAIN_LEN=104\'h20010008004002001000800400
 -f rtl/bdf_lbist.f

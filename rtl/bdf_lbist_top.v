@@ -19,7 +19,12 @@ module bdf_lbist_top #(
     parameter integer        MBIST_ADDR_WIDTH = 12,
     parameter         [79:0] MEM_ADDR_WIDTH   = 80'h0000000000000003214C,
     parameter         [47:0] MEM_DOMAIN       = 48'h000000000208,
-    parameter integer        MBIST_PIPE       = 1
+    parameter integer        MBIST_PIPE       = 1,
+
+    parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
+    parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
+    parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
+    parameter [ 103:0] DOMAIN_CHAIN_LEN = MAX_CHAIN_LEN * 104'h0000080040020010008004002001
 ) (
     input wire clk,
     input wire rst_n,
@@ -54,8 +59,11 @@ module bdf_lbist_top #(
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
 
-    output wire rst_req,
-    input  wire rst_ack,
+    output wire                   rst_req,
+    input  wire                   rst_ack,
+    output wire [NUM_DOMAINS-1:0] cut_domain_test,
+    output wire [NUM_DOMAINS-1:0] cut_iso,
+    output wire [NUM_DOMAINS-1:0] rst_domains,
 
     output wire irq,
 
@@ -138,8 +146,55 @@ module bdf_lbist_top #(
       NUM_MEMS
   );
 
+  // Reject domain tables with a used entry out of range or no domain of full length
+  localparam integer MAX_DOMAINS = 8;
+  localparam integer MAX_TABLE_CHAINS = 512;
+  localparam integer MAX_TABLE_POINTS = 256;
+
+  function domain_tables_legal;
+    input integer domains;
+    integer index;
+    integer owner;
+    integer length;
+    reg longest;
+    begin
+      domain_tables_legal = 1'b1;
+      longest = 1'b0;
+      for (index = 0; index < MAX_TABLE_CHAINS; index = index + 1) begin
+        owner = {29'd0, CHAIN_DOMAIN[DOMAIN_FIELD*index+:DOMAIN_FIELD]};
+        if ((index < NUM_CHAINS) && (owner >= domains)) begin
+          domain_tables_legal = 1'b0;
+        end
+      end
+      for (index = 0; index < MAX_TABLE_POINTS; index = index + 1) begin
+        owner = {29'd0, TP_CTRL_DOMAIN[DOMAIN_FIELD*index+:DOMAIN_FIELD]};
+        if ((index < NUM_TP_CTRL) && (owner >= domains)) begin
+          domain_tables_legal = 1'b0;
+        end
+        owner = {29'd0, TP_OBS_DOMAIN[DOMAIN_FIELD*index+:DOMAIN_FIELD]};
+        if ((index < NUM_TP_OBS) && (owner >= domains)) begin
+          domain_tables_legal = 1'b0;
+        end
+      end
+      for (index = 0; index < MAX_DOMAINS; index = index + 1) begin
+        length = {19'd0, DOMAIN_CHAIN_LEN[DOMAIN_LEN_FIELD*index+:DOMAIN_LEN_FIELD]};
+        if (index < domains) begin
+          if ((length < 2) || (length > MAX_CHAIN_LEN)) begin
+            domain_tables_legal = 1'b0;
+          end
+          if (length == MAX_CHAIN_LEN) begin
+            longest = 1'b1;
+          end
+        end
+      end
+      domain_tables_legal = domain_tables_legal && longest;
+    end
+  endfunction
+
+  localparam LEGAL_DOMAINS = domain_tables_legal(NUM_DOMAINS);
+
   generate
-    if (!(LEGAL_SIZES && LEGAL_SEPARATION && LEGAL_MBIST)) begin : g_illegal
+    if (!(LEGAL_SIZES && LEGAL_SEPARATION && LEGAL_MBIST && LEGAL_DOMAINS)) begin : g_illegal
       bdf_illegal_configuration u_illegal_configuration ();
     end
   endgenerate
@@ -216,6 +271,16 @@ module bdf_lbist_top #(
   wire                      rf_ssn_tx_en;
   wire [               7:0] rf_ssn_packet_m1;
   wire [              12:0] rf_ssn_offset;
+
+  // Run of one domain
+  wire                      rf_run_scope;
+  wire [               2:0] rf_run_domain;
+  wire                      seq_scope;
+  wire [               2:0] seq_scope_domain;
+  wire [   NUM_DOMAINS-1:0] seq_domain_run;
+  wire [   NUM_DOMAINS-1:0] seq_domain_test;
+  wire [   NUM_DOMAINS-1:0] seq_iso;
+  wire [   NUM_DOMAINS-1:0] seq_rst_domains;
 
   // Sequencer outputs
   wire                      seq_busy;
@@ -477,6 +542,8 @@ module bdf_lbist_top #(
       .bridge_rsp_rdata(bridge_rsp_rdata),
       .bridge_rsp_error(bridge_rsp_error),
       .rf_run_sessions(rf_run_sessions),
+      .rf_run_scope(rf_run_scope),
+      .rf_run_domain(rf_run_domain),
       .rf_div_sel(rf_div_sel),
       .rf_se_pre(rf_se_pre),
       .rf_se_post(rf_se_post),
@@ -514,6 +581,9 @@ module bdf_lbist_top #(
       .rf_irq(rf_irq),
       .seq_busy(seq_busy),
       .seq_test_mode(seq_test_mode),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
+      .seq_domain_test(seq_domain_test),
       .seq_tap_started(seq_tap_started),
       .seq_rst_req(rst_req),
       .seq_state(seq_state),
@@ -571,7 +641,11 @@ module bdf_lbist_top #(
       .NUM_SEEDS(NUM_SEEDS),
       .GOLDEN_DEPTH(GOLDEN_DEPTH),
       .NUM_MEMS(NUM_MEMS),
-      .SSN_WIDTH(SSN_WIDTH)
+      .SSN_WIDTH(SSN_WIDTH),
+      .NUM_TP_CTRL(NUM_TP_CTRL),
+      .NUM_TP_OBS(NUM_TP_OBS),
+      .TP_CTRL_DOMAIN(TP_CTRL_DOMAIN),
+      .TP_OBS_DOMAIN(TP_OBS_DOMAIN)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -582,6 +656,10 @@ module bdf_lbist_top #(
       .tap_reset_level(tap_reset_level),
       .rst_ack(rst_ack),
       .rf_run_sessions(rf_run_sessions),
+      .rf_run_scope(rf_run_scope),
+      .rf_run_domain(rf_run_domain),
+      .rf_tp_ctrl(rf_tp_ctrl),
+      .rf_tp_obs(rf_tp_obs),
       .rf_div_sel(rf_div_sel),
       .rf_se_pre(rf_se_pre),
       .rf_se_post(rf_se_post),
@@ -622,6 +700,12 @@ module bdf_lbist_top #(
       .mb_res_repaired(mb_res_repaired),
       .seq_busy(seq_busy),
       .seq_test_mode(seq_test_mode),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
+      .seq_domain_run(seq_domain_run),
+      .seq_domain_test(seq_domain_test),
+      .seq_iso(seq_iso),
+      .seq_rst_domains(seq_rst_domains),
       .seq_tap_started(seq_tap_started),
       .seq_rst_req(rst_req),
       .seq_state(seq_state),
@@ -678,6 +762,9 @@ module bdf_lbist_top #(
   );
 
   assign cut_test_mode = seq_test_mode;
+  assign cut_domain_test = seq_domain_test;
+  assign cut_iso = seq_iso;
+  assign rst_domains = seq_rst_domains;
 
   // Hold the interrupt quiet while a CPU inside the CUT is being scanned
   generate
@@ -692,7 +779,8 @@ module bdf_lbist_top #(
       .NUM_DOMAINS  (NUM_DOMAINS),
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
       .NUM_CHAINS   (NUM_CHAINS),
-      .NUM_CHANNELS (NUM_CHANNELS)
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
   ) u_shift_ctrl (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -700,6 +788,8 @@ module bdf_lbist_top #(
       .seq_stop(seq_stop),
       .seq_load_last(seq_load_last),
       .seq_scan_on(seq_scan_on),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .seq_div_sel(seq_div_sel),
       .seq_se_pre(seq_se_pre),
       .seq_se_post(seq_se_post),
@@ -743,6 +833,7 @@ module bdf_lbist_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .seq_gates_open(seq_gates_open),
+      .seq_domain_run(seq_domain_run),
       .seq_domains(seq_domains),
       .seq_pulse_count(seq_pulse_count),
       .seq_pulse_start(seq_pulse_start),
@@ -914,13 +1005,16 @@ module bdf_lbist_top #(
   bdf_xmask #(
       .NUM_CHAINS(NUM_CHAINS),
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-      .PRPG_WIDTH(PRPG_WIDTH)
+      .PRPG_WIDTH(PRPG_WIDTH),
+      .CHAIN_DOMAIN(CHAIN_DOMAIN)
   ) u_xmask (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rf_static_mask(rf_static_mask),
       .seq_mode(seq_mode),
       .seq_dyn_mask(seq_dyn_mask),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .seq_mask_seed(seq_mask_seed),
       .seq_xslice(seq_xslice),
       .prpg_mask_seed(prpg_mask_seed),

@@ -52,6 +52,8 @@ module bdf_mask_formal #(
       .rf_static_mask(rf_static_mask),
       .seq_mode(seq_mode),
       .seq_dyn_mask(seq_dyn_mask),
+      .seq_scope(1'b0),
+      .seq_scope_domain(3'd0),
       .seq_mask_seed(seq_mask_seed),
       .seq_xslice(seq_xslice),
       .prpg_mask_seed(prpg_mask_seed),

@@ -18,7 +18,12 @@ module bdf_lbist_top #(
     parameter integer        MBIST_ADDR_WIDTH = 12,
     parameter         [79:0] MEM_ADDR_WIDTH   = 80'h0000000000000003214C,
     parameter         [47:0] MEM_DOMAIN       = 48'h000000000208,
-    parameter integer        MBIST_PIPE       = 1
+    parameter integer        MBIST_PIPE       = 1,
+
+    parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
+    parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
+    parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
+    parameter [ 103:0] DOMAIN_CHAIN_LEN = MAX_CHAIN_LEN * 104'h0000080040020010008004002001
 ) (
     input wire clk,
     input wire rst_n,
@@ -53,8 +58,11 @@ module bdf_lbist_top #(
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
 
-    output wire rst_req,
-    input  wire rst_ack,
+    output wire                   rst_req,
+    input  wire                   rst_ack,
+    output wire [NUM_DOMAINS-1:0] cut_domain_test,
+    output wire [NUM_DOMAINS-1:0] cut_iso,
+    output wire [NUM_DOMAINS-1:0] rst_domains,
 
     output wire irq,
 
@@ -74,8 +82,11 @@ module bdf_lbist_top #(
     input  wire                        mbist_chain_so
 );
 
-  // The memory tables are fixed in the netlist
+  // The memory and domain tables are fixed in the netlist
   wire [127:0] unused_tables = {MEM_ADDR_WIDTH, MEM_DOMAIN};
+  wire [3175:0] unused_domain_tables = {
+    CHAIN_DOMAIN, TP_CTRL_DOMAIN, TP_OBS_DOMAIN, DOMAIN_CHAIN_LEN
+  };
 
   // Synthesized netlist, renamed by the gate runner
   // The netlist has no parameters, so its sizes are fixed at synthesis and the port
@@ -111,6 +122,9 @@ module bdf_lbist_top #(
       .cut_tp_obs_en       (cut_tp_obs_en),
       .rst_req             (rst_req),
       .rst_ack             (rst_ack),
+      .cut_domain_test     (cut_domain_test),
+      .cut_iso             (cut_iso),
+      .rst_domains         (rst_domains),
       .irq                 (irq),
       .ssn_clk             (ssn_clk),
       .ssn_data_in         (ssn_data_in),

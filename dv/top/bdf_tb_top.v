@@ -27,6 +27,11 @@ module bdf_tb_top #(
     parameter         [ 47:0] MEM_SPARE_ROWS   = {3'd1, 3'd1, 3'd2, 3'd1},
     parameter         [ 31:0] MEM_SPARE_COLS   = {2'd1, 2'd2, 2'd1, 2'd1},
 
+    parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
+    parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
+    parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
+    parameter [ 103:0] DOMAIN_CHAIN_LEN = MAX_CHAIN_LEN * 104'h0000080040020010008004002001,
+
     parameter integer        CUT_UNEQUAL   = 0,
     parameter integer        CUT_X_CELL    = 0,
     parameter integer        CUT_SA_CELL   = -1,
@@ -67,6 +72,9 @@ module bdf_tb_top #(
     output wire                                             cut_test_mode,
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
+    output wire [                          NUM_DOMAINS-1:0] cut_domain_test,
+    output wire [                          NUM_DOMAINS-1:0] cut_iso,
+    output wire [                          NUM_DOMAINS-1:0] rst_domains,
 
     output wire rst_req,
     input  wire rst_ack,
@@ -157,7 +165,11 @@ module bdf_tb_top #(
       .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
       .MEM_ADDR_WIDTH  (MEM_ADDR_WIDTH),
       .MEM_DOMAIN      (MEM_DOMAIN),
-      .MBIST_PIPE      (MBIST_PIPE)
+      .MBIST_PIPE      (MBIST_PIPE),
+      .CHAIN_DOMAIN    (CHAIN_DOMAIN),
+      .TP_CTRL_DOMAIN  (TP_CTRL_DOMAIN),
+      .TP_OBS_DOMAIN   (TP_OBS_DOMAIN),
+      .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
   ) u_lbist (
       .clk                 (tb_clk),
       .rst_n               (rst_n),
@@ -189,6 +201,9 @@ module bdf_tb_top #(
       .cut_tp_obs_en       (cut_tp_obs_en),
       .rst_req             (rst_req),
       .rst_ack             (rst_ack),
+      .cut_domain_test     (cut_domain_test),
+      .cut_iso             (cut_iso),
+      .rst_domains         (rst_domains),
       .irq                 (irq),
       .ssn_clk             (tb_ssn_clk),
       .ssn_data_in         (ssn_data_in),

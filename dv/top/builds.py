@@ -1,5 +1,7 @@
 # Top-level build configurations
 
+import json
+import re
 from dataclasses import dataclass, field, replace
 from typing import Tuple
 
@@ -80,6 +82,57 @@ PARAMETER_NAMES = (
 # Parameters that a file list may leave to the block's default
 OPTIONAL_NAMES = ("SSN_WIDTH",)
 
+# Domain tables of the run of one domain: entry bits, full width, the size that counts the
+# used entries, and the sizes that a file list's table is only valid for
+DOMAIN_TABLES = {
+    "CHAIN_DOMAIN": (3, 1536, "NUM_CHAINS", ("NUM_DOMAINS",)),
+    "TP_CTRL_DOMAIN": (3, 768, "NUM_TP_CTRL", ("NUM_DOMAINS",)),
+    "TP_OBS_DOMAIN": (3, 768, "NUM_TP_OBS", ("NUM_DOMAINS",)),
+    "DOMAIN_CHAIN_LEN": (13, 104, "NUM_DOMAINS", ("NUM_DOMAINS", "MAX_CHAIN_LEN")),
+}
+
+
+def unpack_literal(text, width, count):
+    """Entries of a sized hex literal from a file list, with its quote escaped or not."""
+    match = re.fullmatch(r"(\d+)\\?'h([0-9a-fA-F_]+)", text)
+    if not match:
+        raise ValueError(f"table literal {text} is not understood")
+    value = int(match[2].replace("_", ""), 16)
+    return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+def sweep_tables(values):
+    """Tables of the sweep CUT: entry i in domain i mod NUM_DOMAINS, every L_d full length."""
+    domains = values["NUM_DOMAINS"]
+    tables = {name: [index % domains for index in range(values[size])]
+              for name, (_, _, size, _) in DOMAIN_TABLES.items() if name != "DOMAIN_CHAIN_LEN"}
+    tables["DOMAIN_CHAIN_LEN"] = [values["MAX_CHAIN_LEN"]] * domains
+    return tables
+
+
+def ref_cut_tables():
+    """Tables of the reference CUT, from its map and its test point wiring."""
+    ref_map = json.loads((REPO_ROOT / "dv" / "cut" / "ref_cut.json").read_text())
+    chain_domains = ref_map["chain_domains"]
+    lengths = ref_map["chain_lengths"]
+    domain_lengths = []
+    for domain in range(ref_map["num_domains"]):
+        owned = [length for length, owner in zip(lengths, chain_domains) if owner == domain]
+
+        # A domain without cells takes the shortest legal load
+        domain_lengths.append(max(owned, default=2))
+    return {
+        "CHAIN_DOMAIN": list(chain_domains),
+        "TP_CTRL_DOMAIN": REF_TP_CTRL_DOMAIN,
+        "TP_OBS_DOMAIN": REF_TP_OBS_DOMAIN,
+        "DOMAIN_CHAIN_LEN": domain_lengths,
+    }
+
+
+# Test point enables of the reference CUT by domain, as bdf_ref_cut.v wires them
+REF_TP_CTRL_DOMAIN = [0] * 4 + [1] * 4 + [2] * 8
+REF_TP_OBS_DOMAIN = [0] * 3 + [1] * 4 + [2] * 9
+
 
 @dataclass(frozen=True)
 class Build:
@@ -99,6 +152,7 @@ class Build:
     simulator: str = "verilator"
     memories: Tuple[Memory, ...] = ()
     mbist_pipe: int = 1
+    domain_tables: dict = field(default_factory=dict)
 
     def sources(self):
         """RTL sources, include folders and the parameters of the file list."""
@@ -129,7 +183,27 @@ class Build:
             raise ValueError(f"build {self.name} does not set {', '.join(missing)}")
         values["CPU_IN_CUT"] = self.cpu_in_cut
         values.update(self.memory_params())
+        values.update(self.table_params(values, parameters))
         return values
+
+    def table_params(self, values, parameters):
+        """Domain tables as lists of the used entries.
+
+        A build takes its own tables first, then those of its file list where it keeps the
+        sizes they were written for, then the sweep CUT's rule.
+        """
+        tables = ref_cut_tables() if self.ref_cut else sweep_tables(values)
+        for name, (width, _, size, depends) in DOMAIN_TABLES.items():
+            if name in self.domain_tables:
+                tables[name] = list(self.domain_tables[name])
+            elif name in parameters and not self.ref_cut and not any(
+                    depend in self.overrides for depend in depends):
+                tables[name] = unpack_literal(parameters[name], width, values[size])
+            if len(tables[name]) < values[size]:
+                raise ValueError(f"build {self.name}: {name} has {len(tables[name])} entries, "
+                                 f"{values[size]} needed")
+            tables[name] = tables[name][:values[size]]
+        return tables
 
     def memory_params(self):
         """Memory BIST parameters of the block, with MEM_ADDR_WIDTH and MEM_DOMAIN as lists."""
@@ -149,6 +223,9 @@ class Build:
         for name, attribute, width in MEMORY_FIELDS:
             values[name] = verilog_literal(pack_field(self.memories, attribute, width),
                                            width * MAX_MEMS)
+        for name, (width, total, _, _) in DOMAIN_TABLES.items():
+            packed = sum(entry << (width * index) for index, entry in enumerate(values[name]))
+            values[name] = verilog_literal(packed, total)
         values["CUT_UNEQUAL"] = self.cut_unequal
         values["CUT_X_CELL"] = self.cut_x_cell
         if self.cut_fault_cell >= 0:

@@ -59,11 +59,14 @@ bind bdf_lbist_top bdf_occ_checker #(
     .NUM_DOMAINS  (NUM_DOMAINS),
     .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
     .NUM_CHAINS   (NUM_CHAINS),
-    .NUM_CHANNELS (NUM_CHANNELS)
+    .NUM_CHANNELS (NUM_CHANNELS),
+    .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
 ) u_occ_checker (
     .clk(clk),
     .rst_n(rst_sync_n),
     .seq_gates_open(seq_gates_open),
+    .seq_scope(seq_scope),
+    .seq_scope_domain(seq_scope_domain),
     .seq_div_sel(seq_div_sel),
     .seq_se_pre(seq_se_pre),
     .seq_nslot(seq_nslot),
@@ -85,12 +88,15 @@ bind bdf_lbist_top bdf_shift_checker #(
     .NUM_DOMAINS  (NUM_DOMAINS),
     .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
     .NUM_CHAINS   (NUM_CHAINS),
-    .NUM_CHANNELS (NUM_CHANNELS)
+    .NUM_CHANNELS (NUM_CHANNELS),
+    .DOMAIN_CHAIN_LEN(DOMAIN_CHAIN_LEN)
 ) u_shift_checker (
     .clk(clk),
     .rst_n(rst_sync_n),
     .seq_sess_start(seq_sess_start),
     .seq_scan_on(seq_scan_on),
+    .seq_scope(seq_scope),
+    .seq_scope_domain(seq_scope_domain),
     .seq_div_sel(seq_div_sel),
     .seq_se_pre(seq_se_pre),
     .seq_se_post(seq_se_post),
@@ -223,13 +229,16 @@ bind bdf_lbist_top bdf_tap_checker u_tap_checker (
 bind bdf_lbist_top bdf_xmask_checker #(
     .NUM_CHAINS   (NUM_CHAINS),
     .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-    .PRPG_WIDTH   (PRPG_WIDTH)
+    .PRPG_WIDTH   (PRPG_WIDTH),
+    .CHAIN_DOMAIN (CHAIN_DOMAIN)
 ) u_xmask_checker (
     .clk(clk),
     .rst_n(rst_sync_n),
     .rf_static_mask(rf_static_mask),
     .seq_mode(seq_mode),
     .seq_dyn_mask(seq_dyn_mask),
+    .seq_scope(seq_scope),
+    .seq_scope_domain(seq_scope_domain),
     .seq_mask_seed(seq_mask_seed),
     .seq_xslice(seq_xslice),
     .prpg_mask_seed(prpg_mask_seed),
