@@ -2602,6 +2602,11 @@ Ports
 While ``rst_n`` is low and after its release until a run starts, ``cut_domain_test`` and
 ``cut_iso`` are low and ``rst_domains`` is all ones.
 
+A run of ``D`` that the configuration check refuses or that an abort ends in the check
+also shows bit ``D`` alone on ``rst_domains`` from its START edge until the edge at which
+it returns to idle, while ``rst_req`` stays low. When ``D`` is at or above
+``NUM_DOMAINS`` no bit of ``rst_domains`` is set in those cycles.
+
 CUT-side rules
 --------------
 
@@ -2772,6 +2777,11 @@ and the handshake timeout of that wait starts again. The exit then continues as 
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
 ``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
 ``STICKY`` bit 5 stays set until software clears it after the run.
+
+A key taken at the edge that sets ``STICKY`` bit 5, or at any later edge of the wait, is
+a retry, and a key taken at an earlier edge is ignored. When the synchronized ``rst_ack``
+is already high at ``K + 1``, that edge is the release ``Y`` of the exit and the key is
+ignored. ``STATUS`` shows state 7 (request) throughout a retry.
 
 Abort, timeout and resets
 -------------------------

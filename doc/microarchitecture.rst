@@ -175,6 +175,64 @@ the next cycle, and the session then leaves through the exit handshake without a
 For a re-run at session 0, the check hands the target over to the entry step, so the
 test-point enables applied with ``cut_test_mode`` are those of the target.
 
+Run of one domain
+=================
+
+``bdf_seq`` latches ``RUN_CFG`` scope and ``D`` at the START edge and drives the
+domain outputs from its own flops, so none of them has a combinational path from an
+input. ``seq_domain_run`` and ``seq_rst_domains`` are the same register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Whole-chip run and idle
+     - Run of ``D``
+   * - ``seq_scope``
+     - 0
+     - 1 from the START edge to the idle edge
+   * - ``seq_scope_domain``
+     - 0
+     - ``D`` while ``seq_scope`` is high
+   * - ``seq_domain_run``, ``seq_rst_domains``
+     - all ones
+     - bit ``D`` only, same edges as ``seq_scope``
+   * - ``seq_domain_test``
+     - every bit equal to ``seq_test_mode``
+     - bit ``D`` from the test mode step to the release edge
+   * - ``seq_iso``
+     - 0
+     - bit ``D`` from the isolate step to the unisolate step
+
+In a run of ``D`` the check-pass edge starts the entry at an isolate step instead of
+the close step, with ``seq_gates_open`` still high. ``seq_iso`` rises at the next edge
+(``E``), a settle step lasts ``ISO_SETTLE_CYCLES`` - 1 cycles, and ``seq_gates_open``
+falls at its end, so the gate enable flop in ``bdf_occ`` falls at ``E + 2``. The close
+and test mode steps then run as in a whole-chip run, except that ``seq_domain_test``
+takes bit ``D`` and ``seq_test_mode`` stays low. ``bdf_occ`` holds every other gate open
+through ``seq_domain_run``, so ``seq_gates_open`` acts on ``D`` alone.
+
+At the release edge ``seq_domain_test`` clears together with ``seq_test_mode`` and the
+release state loads a counter with ``ISO_RELEASE_CYCLES`` - 1. While ``seq_iso`` is
+still set the state counts down and clears it, and only in the cycle after does it take
+the whole-chip release step, which drops ``rst_req`` and moves to the wait state or
+idle. A whole-chip run has ``seq_iso`` clear and takes that step at once.
+
+The check adds code 25 to the global decode and codes 26 to 28 to the field stage of
+each session, ahead of its other codes. Two registered masks mark the control and
+observe points of ``D``, formed from ``TP_CTRL_DOMAIN`` and ``TP_OBS_DOMAIN`` one cycle
+after START. In the fields step each 32-bit word of ``rf_tp_ctrl`` and ``rf_tp_obs`` is
+ANDed with the inverted mask and reduced to one flag, and the products step ORs the
+flags into the code 28 condition. No step is added, so a session still takes 5 check
+cycles. A re-run session is not followed to its target in a run of ``D``, because code 26
+refuses it from its own mode.
+
+A retry is held by ``retry_q`` inside state 7. ``hs_retry_ok_q`` follows
+``hs_expired_q`` one cycle later, the edge at which ``STICKY`` bit 5 is set, and only
+then does ``rf_abort`` start a retry. With ``retry_q`` set, ``rst_req`` is low, the
+watchdog is held, and the release is blocked. The first cycle with the synchronized
+``rst_ack`` low raises ``rst_req`` again, clears ``retry_q`` and restarts the watchdog.
+
 Datapath
 ========
 

@@ -48,7 +48,7 @@ Test suites
    * - ``dv/units/tech``
      - clock gate, synchronizers and RAM wrapper
    * - ``dv/units/seq``
-     - sequencer: every configuration error, abort at every phase, timeout, TAP-reset rule, handshake timeout, reset mid-session, re-run target fields, seed and fast-forward step count, re-run loads and aborts
+     - sequencer: every configuration error, abort at every phase, timeout, TAP-reset rule, handshake timeout, reset mid-session, re-run target fields, seed and fast-forward step count, re-run loads and aborts, entry and exit edges of a run of one domain, refusal codes 25 to 28 and their order, the handshake retry in both scopes
    * - ``dv/units/occ``
      - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
    * - ``dv/units/ssn_node``

@@ -39,6 +39,8 @@ module bdf_regfile #(
     output wire        bridge_rsp_error,
 
     output wire [                                      3:0] rf_run_sessions,
+    output wire                                             rf_run_scope,
+    output wire [                                      2:0] rf_run_domain,
     output wire [                                      1:0] rf_div_sel,
     output wire [                                      3:0] rf_se_pre,
     output wire [                                      3:0] rf_se_post,
@@ -75,8 +77,11 @@ module bdf_regfile #(
     output reg                                              rf_abort_tap,
     output reg                                              rf_irq,
 
-    input wire        seq_busy,
-    input wire        seq_test_mode,
+    input wire                   seq_busy,
+    input wire                   seq_test_mode,
+    input wire                   seq_scope,
+    input wire [            2:0] seq_scope_domain,
+    input wire [NUM_DOMAINS-1:0] seq_domain_test,
     input wire        seq_tap_started,
     input wire        seq_rst_req,
     input wire [ 3:0] seq_state,
@@ -151,7 +156,10 @@ module bdf_regfile #(
   localparam [7:0] TP_OBS_WORD_MAP = (TP_OBS_WORDS >= 8) ? 8'hFF : (8'd1 << TP_OBS_WORDS) - 8'd1;
 
   // Global register fields
-  localparam [31:0] RUN_CFG_MASK = ((32'd1 << RM_RUN_SESSIONS_WIDTH) - 1) << RM_RUN_SESSIONS_LSB;
+  localparam [31:0] RUN_CFG_MASK =
+      (((32'd1 << RM_RUN_SESSIONS_WIDTH) - 1) << RM_RUN_SESSIONS_LSB) |
+      (32'd1 << RM_RUN_SCOPE_BIT) |
+      (((32'd1 << RM_RUN_DOMAIN_WIDTH) - 1) << RM_RUN_DOMAIN_LSB);
   localparam [31:0] STICKY_MASK = (32'd1 << RM_STICKY_WIDTH) - 1;
   localparam [31:0] TIMEOUT_MASK = (32'd1 << RM_TIMEOUT_WIDTH) - 1;
   localparam [31:0] SHIFT_CFG_MASK =
@@ -398,6 +406,8 @@ module bdf_regfile #(
   end
 
   assign rf_run_sessions = run_cfg_q[RM_RUN_SESSIONS_LSB+:RM_RUN_SESSIONS_WIDTH];
+  assign rf_run_scope = run_cfg_q[RM_RUN_SCOPE_BIT];
+  assign rf_run_domain = run_cfg_q[RM_RUN_DOMAIN_LSB+:RM_RUN_DOMAIN_WIDTH];
   assign rf_div_sel = shift_cfg_q[RM_SHIFT_DIV_LSB+:RM_SHIFT_DIV_WIDTH];
   assign rf_se_pre = shift_cfg_q[RM_SHIFT_SE_PRE_LSB+:RM_SHIFT_SE_PRE_WIDTH];
   assign rf_se_post = shift_cfg_q[RM_SHIFT_SE_POST_LSB+:RM_SHIFT_SE_POST_WIDTH];
@@ -450,16 +460,21 @@ module bdf_regfile #(
     end
   end
 
+  // Take test mode from the domain bits, which cover both scopes
+  wire unused_test_mode = seq_test_mode;
+
   // Build the status word
   reg [31:0] status_word;
   always @* begin
     status_word = 32'd0;
     status_word[RM_STATUS_BUSY_BIT] = seq_busy || start_pending_q;
-    status_word[RM_STATUS_TEST_MODE_BIT] = seq_test_mode;
+    status_word[RM_STATUS_TEST_MODE_BIT] = |seq_domain_test;
     status_word[RM_STATUS_TAP_STARTED_BIT] = seq_tap_started;
     status_word[RM_STATUS_RST_REQ_BIT] = seq_rst_req;
     status_word[RM_STATUS_SESSION_LSB+:RM_STATUS_SESSION_WIDTH] = seq_session;
     status_word[RM_STATUS_STATE_LSB+:RM_STATUS_STATE_WIDTH] = seq_state;
+    status_word[RM_STATUS_SCOPE_BIT] = seq_scope;
+    status_word[RM_STATUS_DOMAIN_LSB+:RM_STATUS_DOMAIN_WIDTH] = seq_scope_domain;
   end
 
   // Select a global register

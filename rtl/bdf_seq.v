@@ -9,7 +9,12 @@ module bdf_seq #(
     parameter integer NUM_SEEDS     = 8,
     parameter integer GOLDEN_DEPTH  = 32,
     parameter integer NUM_MEMS      = 4,
-    parameter integer SSN_WIDTH     = 8
+    parameter integer SSN_WIDTH     = 8,
+    parameter integer NUM_TP_CTRL   = 16,
+    parameter integer NUM_TP_OBS    = 16,
+
+    parameter [767:0] TP_CTRL_DOMAIN = 768'd0,
+    parameter [767:0] TP_OBS_DOMAIN  = 768'd0
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,6 +31,8 @@ module bdf_seq #(
     input wire [ 3:0] rf_se_pre,
     input wire [ 3:0] rf_se_post,
     input wire [23:0] rf_timeout,
+    input wire        rf_run_scope,
+    input wire [ 2:0] rf_run_domain,
 
     input wire        rf_ssn_source,
     input wire        rf_ssn_node_en,
@@ -56,6 +63,9 @@ module bdf_seq #(
     input wire [           3:0] rf_sess_mem_backgrounds,
     input wire [          15:0] rf_sess_mem_set,
 
+    input wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] rf_tp_ctrl,
+    input wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] rf_tp_obs,
+
     input wire shift_load_start,
     input wire shift_raw_end,
     input wire shift_done,
@@ -74,6 +84,13 @@ module bdf_seq #(
     output wire [23:0] seq_pattern,
     output wire [ 2:0] seq_sess_sel,
     output wire [ 5:0] seq_seed_index,
+
+    output wire                   seq_scope,
+    output wire [            2:0] seq_scope_domain,
+    output wire [NUM_DOMAINS-1:0] seq_domain_run,
+    output wire [NUM_DOMAINS-1:0] seq_domain_test,
+    output wire [NUM_DOMAINS-1:0] seq_iso,
+    output wire [NUM_DOMAINS-1:0] seq_rst_domains,
 
     output wire       seq_evt_done,
     output wire       seq_evt_aborted,
@@ -138,10 +155,17 @@ module bdf_seq #(
   localparam integer ENTRY_BITS = $clog2(ENTRY_CYCLES + 1);
   localparam integer ENTRY_LAST_VALUE = ENTRY_CYCLES - 1;
   localparam [ENTRY_BITS-1:0] ENTRY_LAST = ENTRY_LAST_VALUE[ENTRY_BITS-1:0];
+  localparam [NUM_DOMAINS-1:0] ALL_DOMAINS = {NUM_DOMAINS{1'b1}};
+  localparam integer SETTLE_LAST_VALUE = ISO_SETTLE_CYCLES - 2;
+  localparam integer RELEASE_LAST_VALUE = ISO_RELEASE_CYCLES - 1;
+  localparam [2:0] SETTLE_LAST = SETTLE_LAST_VALUE[2:0];
+  localparam [2:0] RELEASE_LAST = RELEASE_LAST_VALUE[2:0];
 
   // Name the steps inside a state
   localparam [2:0] ENTER_CLOSE = 3'd0;
   localparam [2:0] ENTER_TEST_MODE = 3'd1;
+  localparam [2:0] ENTER_ISOLATE = 3'd2;
+  localparam [2:0] ENTER_SETTLE = 3'd3;
   localparam [2:0] SETUP_SELECT = 3'd0;
   localparam [2:0] SETUP_FETCH = 3'd1;
   localparam [2:0] SETUP_LATCH = 3'd2;
@@ -204,6 +228,15 @@ module bdf_seq #(
   reg stream_q;
   reg run_start_q;
 
+  // Hold the scope of the run and the domain outputs
+  reg scope_q;
+  reg [2:0] scope_domain_q;
+  reg [NUM_DOMAINS-1:0] domain_run_q;
+  reg [NUM_DOMAINS-1:0] domain_test_q;
+  reg [NUM_DOMAINS-1:0] iso_q;
+  reg [2:0] iso_count_q;
+  reg retry_q;
+
   // Hold the abort and the timeout
   reg abort_pending_q;
   reg [2:0] abort_source_q;
@@ -214,6 +247,7 @@ module bdf_seq #(
   // Count the handshake waits
   reg [HS_COUNT_BITS-1:0] hs_count_q;
   reg hs_expired_q;
+  reg hs_retry_ok_q;
 
   // Hold the events
   reg evt_done_q;
@@ -247,11 +281,17 @@ module bdf_seq #(
       .NUM_SEEDS(NUM_SEEDS),
       .GOLDEN_DEPTH(GOLDEN_DEPTH),
       .NUM_MEMS(NUM_MEMS),
-      .SSN_WIDTH(SSN_WIDTH)
+      .SSN_WIDTH(SSN_WIDTH),
+      .NUM_TP_CTRL(NUM_TP_CTRL),
+      .NUM_TP_OBS(NUM_TP_OBS),
+      .TP_CTRL_DOMAIN(TP_CTRL_DOMAIN),
+      .TP_OBS_DOMAIN(TP_OBS_DOMAIN)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
       .check_run(check_run),
+      .check_scope(scope_q),
+      .check_domain(scope_domain_q),
       .rf_run_sessions(rf_run_sessions),
       .rf_div_sel(rf_div_sel),
       .rf_se_pre(rf_se_pre),
@@ -283,6 +323,8 @@ module bdf_seq #(
       .rf_sess_mem_algorithm(rf_sess_mem_algorithm),
       .rf_sess_mem_backgrounds(rf_sess_mem_backgrounds),
       .rf_sess_mem_set(rf_sess_mem_set),
+      .rf_tp_ctrl(rf_tp_ctrl),
+      .rf_tp_obs(rf_tp_obs),
       .check_sess_sel(check_sess_sel),
       .check_session(check_session),
       .check_first_rerun(check_first_rerun),
@@ -486,18 +528,26 @@ module bdf_seq #(
   end
 
   // Watch each handshake wait, one event per wait
-  wire hs_waiting = ((state_q == SEQ_EXIT_REQ) && !rst_ack_sync) ||
+  wire retry_rise = (state_q == SEQ_EXIT_REQ) && retry_q && !rst_ack_sync;
+  wire hs_waiting = ((state_q == SEQ_EXIT_REQ) && !retry_q && !rst_ack_sync) ||
       ((state_q == SEQ_EXIT_WAIT) && rst_ack_sync);
   wire hs_restart = ((state_q == SEQ_EXIT_STOP) && (step_q == STOP_SE_LOW)) ||
-      (state_q == SEQ_EXIT_RELEASE);
+      (state_q == SEQ_EXIT_RELEASE) || retry_rise;
+
+  // Take an ABORT key as a retry only after STICKY has shown the timeout of this wait. The
+  // release wins when rst_ack arrives in the same cycle as the key.
+  wire retry_take = (state_q == SEQ_EXIT_REQ) && !retry_q && !rst_ack_sync &&
+      hs_retry_ok_q && rf_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hs_count_q       <= {HS_COUNT_BITS{1'b0}};
       hs_expired_q     <= 1'b0;
+      hs_retry_ok_q    <= 1'b0;
       evt_hs_timeout_q <= 1'b0;
     end else begin
       evt_hs_timeout_q <= 1'b0;
+      hs_retry_ok_q    <= hs_expired_q && !hs_restart && (state_q == SEQ_EXIT_REQ);
       if (hs_restart) begin
         hs_count_q   <= {HS_COUNT_BITS{1'b0}};
         hs_expired_q <= 1'b0;
@@ -508,6 +558,16 @@ module bdf_seq #(
           evt_hs_timeout_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // Decode the domain of a run of one domain
+  reg [NUM_DOMAINS-1:0] run_domain_select;
+  integer domain;
+
+  always @* begin
+    for (domain = 0; domain < NUM_DOMAINS; domain = domain + 1) begin
+      run_domain_select[domain] = ({29'd0, rf_run_domain} == domain);
     end
   end
 
@@ -538,6 +598,13 @@ module bdf_seq #(
       tap_started_q      <= 1'b0;
       stream_q           <= 1'b0;
       run_start_q        <= 1'b0;
+      scope_q            <= 1'b0;
+      scope_domain_q     <= 3'd0;
+      domain_run_q       <= ALL_DOMAINS;
+      domain_test_q      <= {NUM_DOMAINS{1'b0}};
+      iso_q              <= {NUM_DOMAINS{1'b0}};
+      iso_count_q        <= 3'd0;
+      retry_q            <= 1'b0;
       check_passed_q     <= 1'b0;
       abort_pending_q    <= 1'b0;
       abort_source_q     <= RM_ABORT_SRC_NONE;
@@ -577,6 +644,9 @@ module bdf_seq #(
             tap_started_q   <= rf_start_tap;
             stream_q        <= rf_ssn_source;
             run_start_q     <= 1'b1;
+            scope_q         <= rf_run_scope;
+            scope_domain_q  <= rf_run_scope ? rf_run_domain : 3'd0;
+            domain_run_q    <= rf_run_scope ? run_domain_select : ALL_DOMAINS;
             check_passed_q  <= 1'b0;
             run_sessions_q  <= rf_run_sessions;
             session_q       <= 3'd0;
@@ -594,6 +664,9 @@ module bdf_seq #(
             state_q         <= SEQ_IDLE;
             check_passed_q  <= 1'b0;
             busy_q          <= 1'b0;
+            scope_q         <= 1'b0;
+            scope_domain_q  <= 3'd0;
+            domain_run_q    <= ALL_DOMAINS;
             abort_pending_q <= 1'b0;
             evt_done_q      <= 1'b1;
             evt_aborted_q   <= (abort_source_q != RM_ABORT_SRC_TIMEOUT);
@@ -602,16 +675,20 @@ module bdf_seq #(
             state_q         <= SEQ_IDLE;
             check_passed_q  <= 1'b0;
             busy_q          <= 1'b0;
+            scope_q         <= 1'b0;
+            scope_domain_q  <= 3'd0;
+            domain_run_q    <= ALL_DOMAINS;
             abort_pending_q <= 1'b0;
             abort_source_q  <= RM_ABORT_SRC_NONE;
             evt_cfg_error_q <= 1'b1;
             cfg_code_q      <= check_code;
             cfg_session_q   <= check_session;
           end else if ((check_done || check_passed_q) && entry_due) begin
+            // A run of one domain isolates it before its gate closes
             state_q        <= SEQ_ENTER;
-            step_q         <= ENTER_CLOSE;
+            step_q         <= scope_q ? ENTER_ISOLATE : ENTER_CLOSE;
             check_passed_q <= 1'b0;
-            gates_open_q   <= 1'b0;
+            gates_open_q   <= scope_q;
             res_clear_q    <= 1'b1;
             sess_sel_q     <= check_first_rerun ? check_first_target : 3'd0;
           end else if (check_done) begin
@@ -621,15 +698,27 @@ module bdf_seq #(
 
         // Finish the entry even on an abort, so that every exit runs the handshake
         SEQ_ENTER: begin
-          if (step_q == ENTER_CLOSE) begin
+          if (step_q == ENTER_ISOLATE) begin
+            step_q      <= ENTER_SETTLE;
+            iso_q       <= domain_run_q;
+            iso_count_q <= SETTLE_LAST;
+          end else if (step_q == ENTER_SETTLE) begin
+            if (iso_count_q == 3'd0) begin
+              step_q       <= ENTER_CLOSE;
+              gates_open_q <= 1'b0;
+            end else begin
+              iso_count_q <= iso_count_q - 3'd1;
+            end
+          end else if (step_q == ENTER_CLOSE) begin
             step_q     <= ENTER_TEST_MODE;
             tp_load_q  <= 1'b1;
             sess_sel_q <= 3'd0;
           end else begin
-            state_q     <= SEQ_SETUP;
-            step_q      <= SETUP_FETCH;
-            test_mode_q <= 1'b1;
-            scan_on_q   <= 1'b1;
+            state_q       <= SEQ_SETUP;
+            step_q        <= SETUP_FETCH;
+            test_mode_q   <= !scope_q;
+            domain_test_q <= scope_q ? domain_run_q : ALL_DOMAINS;
+            scan_on_q     <= 1'b1;
           end
         end
 
@@ -691,25 +780,47 @@ module bdf_seq #(
           end
         end
 
+        // Drop the request for a retry and raise it again once the old answer has gone
         SEQ_EXIT_REQ: begin
-          if (rst_ack_sync) begin
-            state_q      <= SEQ_EXIT_RELEASE;
-            test_mode_q  <= 1'b0;
-            gates_open_q <= 1'b1;
+          if (retry_q) begin
+            if (!rst_ack_sync) begin
+              retry_q   <= 1'b0;
+              rst_req_q <= 1'b1;
+            end
+          end else if (rst_ack_sync) begin
+            state_q       <= SEQ_EXIT_RELEASE;
+            test_mode_q   <= 1'b0;
+            domain_test_q <= {NUM_DOMAINS{1'b0}};
+            gates_open_q  <= 1'b1;
+            iso_count_q   <= RELEASE_LAST;
+          end else if (retry_take) begin
+            retry_q   <= 1'b1;
+            rst_req_q <= 1'b0;
           end
         end
 
+        // Keep D isolated while its reset values reach its outputs
         SEQ_EXIT_RELEASE, SEQ_EXIT_WAIT: begin
-          rst_req_q <= 1'b0;
-          if (!rst_ack_sync) begin
+          if (iso_q != {NUM_DOMAINS{1'b0}}) begin
+            if (iso_count_q == 3'd0) begin
+              iso_q <= {NUM_DOMAINS{1'b0}};
+            end else begin
+              iso_count_q <= iso_count_q - 3'd1;
+            end
+          end else if (!rst_ack_sync) begin
             state_q         <= SEQ_IDLE;
+            rst_req_q       <= 1'b0;
             busy_q          <= 1'b0;
+            scope_q         <= 1'b0;
+            scope_domain_q  <= 3'd0;
+            domain_run_q    <= ALL_DOMAINS;
             abort_pending_q <= 1'b0;
             evt_done_q      <= 1'b1;
             evt_aborted_q   <= abort_pending_q && (abort_source_q != RM_ABORT_SRC_TIMEOUT);
             evt_timeout_q   <= abort_pending_q && (abort_source_q == RM_ABORT_SRC_TIMEOUT);
           end else begin
-            state_q <= SEQ_EXIT_WAIT;
+            state_q   <= SEQ_EXIT_WAIT;
+            rst_req_q <= 1'b0;
           end
         end
 
@@ -722,7 +833,7 @@ module bdf_seq #(
 
   // Open the gates and clear the test points in the cycle before the release edge, so that
   // both take effect at the same edge as cut_test_mode falls.
-  wire release_now = (state_q == SEQ_EXIT_REQ) && rst_ack_sync;
+  wire release_now = (state_q == SEQ_EXIT_REQ) && !retry_q && rst_ack_sync;
 
   // Clear the test points instead of loading them for a memory session. rf_sess_mode shows
   // the session being entered or launched in every cycle in which tp_load_q is high.
@@ -738,6 +849,13 @@ module bdf_seq #(
   assign seq_run_start = run_start_q;
   assign seq_load_last = load_last;
   assign seq_sess_sel = check_run ? check_sess_sel : sess_sel_q;
+
+  assign seq_scope = scope_q;
+  assign seq_scope_domain = scope_domain_q;
+  assign seq_domain_run = domain_run_q;
+  assign seq_domain_test = domain_test_q;
+  assign seq_iso = iso_q;
+  assign seq_rst_domains = domain_run_q;
 
   assign seq_busy = busy_q;
   assign seq_test_mode = test_mode_q;

@@ -9,12 +9,19 @@ module bdf_seq_check #(
     parameter integer NUM_SEEDS     = 8,
     parameter integer GOLDEN_DEPTH  = 32,
     parameter integer NUM_MEMS      = 4,
-    parameter integer SSN_WIDTH     = 8
+    parameter integer SSN_WIDTH     = 8,
+    parameter integer NUM_TP_CTRL   = 16,
+    parameter integer NUM_TP_OBS    = 16,
+
+    parameter [767:0] TP_CTRL_DOMAIN = 768'd0,
+    parameter [767:0] TP_OBS_DOMAIN  = 768'd0
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire check_run,
+    input wire       check_run,
+    input wire       check_scope,
+    input wire [2:0] check_domain,
 
     input wire [ 3:0] rf_run_sessions,
     input wire [ 1:0] rf_div_sel,
@@ -50,6 +57,9 @@ module bdf_seq_check #(
     input wire [  3:0] rf_sess_mem_backgrounds,
     input wire [ 15:0] rf_sess_mem_set,
 
+    input wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] rf_tp_ctrl,
+    input wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] rf_tp_obs,
+
     output wire [2:0] check_sess_sel,
     output wire [2:0] check_session,
     output wire       check_first_rerun,
@@ -71,6 +81,7 @@ module bdf_seq_check #(
 
   localparam integer DOMAIN_VALID_VALUE = (1 << NUM_DOMAINS) - 1;
   localparam [3:0] SESSION_LIMIT = NUM_SESSIONS[3:0];
+  localparam [3:0] DOMAIN_LIMIT = NUM_DOMAINS[3:0];
   localparam [7:0] DOMAIN_VALID = DOMAIN_VALID_VALUE[7:0];
   localparam integer MEM_VALID_VALUE = (1 << NUM_MEMS) - 1;
   localparam [15:0] MEM_VALID = MEM_VALID_VALUE[15:0];
@@ -121,7 +132,8 @@ module bdf_seq_check #(
   reg  [2:0] first_target_q;
 
   wire       check_fields = check_run && (check_step_q == STEP_FIELDS);
-  wire       check_follow = check_fields && !target_pass_q && (rf_sess_mode == MODE_RERUN);
+  wire       check_follow = check_fields && !target_pass_q && (rf_sess_mode == MODE_RERUN) &&
+      !check_scope;
 
   assign check_sess_sel = target_pass_q ? target_q : check_sess_q;
   assign check_session = check_sess_q;
@@ -215,6 +227,8 @@ module bdf_seq_check #(
       global_code = CFG_ERR_SE_PRE;
     end else if (rf_se_post == 4'd0) begin
       global_code = CFG_ERR_SE_POST;
+    end else if (check_scope && ({1'b0, check_domain} >= DOMAIN_LIMIT)) begin
+      global_code = CFG_ERR_SCOPE_DOMAIN;
     end else if (check_stream && (rf_timeout == 24'd0)) begin
       global_code = CFG_ERR_STREAM_TIMEOUT;
     end else if (check_stream && ssn_overrun) begin
@@ -280,6 +294,70 @@ module bdf_seq_check #(
       xslice_entry = rf_sess_xslice[16*entry+:16];
       xslice_over[entry] = xslice_entry[RM_XSLICE_VALID_BIT] &&
           ({1'b0, xslice_entry[RM_XSLICE_INDEX_WIDTH-1:0]} >= XSLICE_LIMIT);
+    end
+  end
+
+  // Find the test points of the run's domain
+  localparam integer TP_CTRL_BITS = (NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1;
+  localparam integer TP_OBS_BITS = (NUM_TP_OBS > 0) ? NUM_TP_OBS : 1;
+  localparam integer TP_CTRL_WORDS = (TP_CTRL_BITS + 31) / 32;
+  localparam integer TP_OBS_WORDS = (TP_OBS_BITS + 31) / 32;
+
+  reg [TP_CTRL_BITS-1:0] ctrl_in_domain_q;
+  reg [ TP_OBS_BITS-1:0] obs_in_domain_q;
+  integer point;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_in_domain_q <= {TP_CTRL_BITS{1'b1}};
+      obs_in_domain_q  <= {TP_OBS_BITS{1'b1}};
+    end else begin
+      for (point = 0; point < TP_CTRL_BITS; point = point + 1) begin
+        ctrl_in_domain_q[point] <= (point >= NUM_TP_CTRL) ||
+            (TP_CTRL_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
+      end
+      for (point = 0; point < TP_OBS_BITS; point = point + 1) begin
+        obs_in_domain_q[point] <= (point >= NUM_TP_OBS) ||
+            (TP_OBS_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
+      end
+    end
+  end
+
+  // Reduce the enables outside the domain one word at a time
+  wire [TP_CTRL_WORDS*32-1:0] ctrl_outside = {{(TP_CTRL_WORDS * 32 - TP_CTRL_BITS) {1'b0}},
+      rf_tp_ctrl & ~ctrl_in_domain_q};
+  wire [TP_OBS_WORDS*32-1:0] obs_outside = {{(TP_OBS_WORDS * 32 - TP_OBS_BITS) {1'b0}},
+      rf_tp_obs & ~obs_in_domain_q};
+  reg [TP_CTRL_WORDS-1:0] ctrl_outside_s1;
+  reg [TP_OBS_WORDS-1:0] obs_outside_s1;
+  reg scope_mode_bad_s1;
+  reg scope_set_bad_s1;
+  reg scope_points_bad_s2;
+  integer word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_outside_s1   <= {TP_CTRL_WORDS{1'b0}};
+      obs_outside_s1    <= {TP_OBS_WORDS{1'b0}};
+      scope_mode_bad_s1 <= 1'b0;
+      scope_set_bad_s1  <= 1'b0;
+    end else if (check_run && (check_step_q == STEP_FIELDS)) begin
+      for (word = 0; word < TP_CTRL_WORDS; word = word + 1) begin
+        ctrl_outside_s1[word] <= |ctrl_outside[32*word+:32];
+      end
+      for (word = 0; word < TP_OBS_WORDS; word = word + 1) begin
+        obs_outside_s1[word] <= |obs_outside[32*word+:32];
+      end
+      scope_mode_bad_s1 <= check_scope && (rf_sess_mode != MODE_BIST);
+      scope_set_bad_s1  <= check_scope && (rf_sess_domains != (8'd1 << check_domain));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scope_points_bad_s2 <= 1'b0;
+    end else if (check_run && (check_step_q == STEP_PRODUCTS)) begin
+      scope_points_bad_s2 <= check_scope && ((|ctrl_outside_s1) || (|obs_outside_s1));
     end
   end
 
@@ -489,6 +567,12 @@ module bdf_seq_check #(
   always @* begin
     if (global_code_s1 != CFG_OK) begin
       check_code = global_code_s1;
+    end else if (scope_mode_bad_s1) begin
+      check_code = CFG_ERR_SCOPE_MODE;
+    end else if (scope_set_bad_s1) begin
+      check_code = CFG_ERR_SCOPE_SET;
+    end else if (scope_points_bad_s2) begin
+      check_code = CFG_ERR_SCOPE_TEST_POINT;
     end else if (memory_s1) begin
       if (mem_mode_bad_s1) begin
         check_code = CFG_ERR_MEM_MODE;

@@ -1,6 +1,8 @@
 // Sequencer checker
 
-module bdf_seq_checker (
+module bdf_seq_checker #(
+    parameter integer NUM_DOMAINS = 2
+) (
     input wire       clk,
     input wire       rst_n,
     input wire       rst_ack_sync,
@@ -22,10 +24,22 @@ module bdf_seq_checker (
     input wire       entry_due,
     input wire       check_passed_q,
     input wire       abort_pending_q,
-    input wire [2:0] seq_abort_source
+    input wire [2:0] seq_abort_source,
+
+    input wire                   seq_scope,
+    input wire [NUM_DOMAINS-1:0] seq_domain_run,
+    input wire [NUM_DOMAINS-1:0] seq_domain_test,
+    input wire [NUM_DOMAINS-1:0] seq_iso,
+    input wire [NUM_DOMAINS-1:0] seq_rst_domains,
+    input wire                   retry_q
 );
 
   `include "bdf_defs.vh"
+
+  localparam [NUM_DOMAINS-1:0] ALL_DOMAINS = {NUM_DOMAINS{1'b1}};
+  localparam [NUM_DOMAINS-1:0] NO_DOMAINS = {NUM_DOMAINS{1'b0}};
+
+  wire any_test = (seq_domain_test != NO_DOMAINS);
 
   // Entry order
   seq_test_mode_after_gates :
@@ -36,7 +50,7 @@ module bdf_seq_checker (
   ));
 
   seq_scan_needs_test_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_scan_on |-> seq_test_mode);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_scan_on |-> any_test);
 
   seq_tp_load_gates_closed :
   assert property (@(posedge clk) disable iff (!rst_n) seq_tp_load |-> !seq_gates_open);
@@ -44,11 +58,11 @@ module bdf_seq_checker (
   // No session start while the gates are open
   seq_start_gates_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_sess_start |-> !seq_gates_open && seq_scan_on && seq_test_mode);
+      seq_sess_start |-> !seq_gates_open && seq_scan_on && any_test);
 
   seq_mb_start_gates_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_mb_start |-> !seq_gates_open && seq_scan_on && seq_test_mode && !seq_sess_start);
+      seq_mb_start |-> !seq_gates_open && seq_scan_on && any_test && !seq_sess_start);
 
   // Exit order
   seq_rst_req_after_scan_off :
@@ -79,12 +93,56 @@ module bdf_seq_checker (
       seq_gates_open
   ));
 
+  // A retry drops the request with the CUT still in test
   seq_rst_req_falls_after_test_mode :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       seq_rst_req
-  ) |-> !seq_test_mode && !$past(
-      seq_test_mode
-  ));
+  ) && !retry_q |-> !any_test && !$past(
+      any_test
+  ) && (seq_iso == NO_DOMAINS));
+
+  seq_retry_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_q |-> (seq_state == SEQ_EXIT_REQ) && !seq_rst_req && any_test && !seq_gates_open);
+
+  // Domain outputs of each scope
+  seq_chip_domains :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_scope |->
+      (seq_domain_test == {NUM_DOMAINS{seq_test_mode}}) && (seq_iso == NO_DOMAINS) &&
+      (seq_domain_run == ALL_DOMAINS) && (seq_rst_domains == ALL_DOMAINS));
+
+  seq_scope_domains :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_scope |-> !seq_test_mode &&
+      ((seq_domain_test & ~seq_domain_run) == NO_DOMAINS) &&
+      ((seq_iso & ~seq_domain_run) == NO_DOMAINS) && (seq_rst_domains == seq_domain_run));
+
+  seq_scope_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_scope |-> seq_busy);
+
+  seq_rst_domains_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rst_req |-> $stable(seq_rst_domains));
+
+  // Isolation spans the test mode of the domain
+  seq_test_under_iso :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_scope && any_test |-> ((seq_domain_test & ~seq_iso) == NO_DOMAINS));
+
+  seq_iso_falls_in_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_iso != NO_DOMAINS
+  ) |-> !any_test && seq_gates_open && seq_rst_req && (seq_state == SEQ_EXIT_RELEASE));
+
+  seq_domain_test_falls_on_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      any_test
+  ) |-> $past(
+      rst_ack_sync
+  ) && $past(
+      seq_rst_req
+  ) && !$past(
+      seq_scan_on
+  ) && seq_gates_open);
 
   // Busy covers the whole run
   seq_busy_in_state :
@@ -92,7 +150,8 @@ module bdf_seq_checker (
 
   seq_idle_is_mission :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_busy |-> seq_gates_open && !seq_test_mode && !seq_scan_on && !seq_rst_req);
+      !seq_busy |-> seq_gates_open && !seq_test_mode && !seq_scan_on && !seq_rst_req &&
+      !any_test && (seq_iso == NO_DOMAINS) && (seq_rst_domains == ALL_DOMAINS) && !seq_scope);
 
   seq_busy_ends_with_event :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(

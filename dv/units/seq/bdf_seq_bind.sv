@@ -22,7 +22,9 @@ bind bdf_seq tb_seq_clock_hold u_clock_hold (
     .clk_held()
 );
 
-bind bdf_seq bdf_seq_checker u_seq_checker (
+bind bdf_seq bdf_seq_checker #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_seq_checker (
     .*,
     .clk(u_clock_hold.clk_held)
 );

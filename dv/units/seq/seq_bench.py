@@ -15,6 +15,7 @@ ABORT_KEY = 1
 ABORT_TAP_RESET = 2
 ABORT_TIMEOUT = 3
 STATE_IDLE = 0
+STATE_RELEASE = 8
 CAPTURE_SLOTS = 16
 TIMEOUT_UNIT = 1024
 HANDSHAKE_LIMIT = 65536
@@ -30,6 +31,7 @@ CONTROL_OUTPUTS = [
     "res_aborted", "res_mem_fail", "res_mem_repaired", "sess_start", "mb_start", "mb_abort",
     "stop", "scan_on", "gates_open", "tp_load", "tp_clear",
     "load_first", "interval_end", "reseed_next", "interval", "load_last", "ff_load", "ff_step",
+    "scope", "scope_domain", "domain_run", "domain_test", "iso", "rst_domains",
 ]
 FIELD_OUTPUTS = [
     "div_sel", "se_pre", "se_post", "nslot", "window", "domains", "pulse_count", "pulse_start",
@@ -60,6 +62,14 @@ class Params:
     num_seeds: int = 8
     golden_depth: int = 32
     num_mems: int = 4
+    num_tp_ctrl: int = 16
+    num_tp_obs: int = 16
+
+    def tp_ctrl_domain(self, point):
+        return tp_domain(point, self.num_domains, TP_CTRL_OFFSET)
+
+    def tp_obs_domain(self, point):
+        return tp_domain(point, self.num_domains, TP_OBS_OFFSET)
 
     def generics(self):
         return {
@@ -84,7 +94,31 @@ class Params:
             num_seeds=int(dut.NUM_SEEDS.value),
             golden_depth=int(dut.GOLDEN_DEPTH.value),
             num_mems=int(dut.NUM_MEMS.value),
+            num_tp_ctrl=int(dut.NUM_TP_CTRL.value),
+            num_tp_obs=int(dut.NUM_TP_OBS.value),
         )
+
+
+# Test point domain tables of the bench builds, staggered so that neighbours differ
+TP_CTRL_OFFSET = 1
+TP_OBS_OFFSET = 2
+
+
+def tp_domain(point, num_domains, offset):
+    return (3 * point + offset) % num_domains
+
+
+def tp_domain_parameter(count, num_domains, offset):
+    """Packed 768-bit table of 3-bit entries, as a Verilog literal."""
+    value = 0
+    for point in range(count):
+        value |= tp_domain(point, num_domains, offset) << (3 * point)
+    return f"768'h{value:x}"
+
+
+def domain_points(count, domain_of, domain):
+    """Enable mask of the points of one domain."""
+    return sum(1 << point for point in range(count) if domain_of(point) == domain)
 
 
 @dataclass
@@ -109,6 +143,8 @@ class Session:
     mem_algorithm: int = 0
     mem_backgrounds: int = 0
     mem_set: int = 0
+    tp_ctrl: int = 0
+    tp_obs: int = 0
 
     def count(self, domain):
         return ((self.pulse_count >> (2 * domain)) & 0x3) + 1
@@ -132,6 +168,8 @@ class RunConfig:
     se_pre: int = 1
     se_post: int = 1
     timeout: int = 0
+    scope: int = 0
+    domain: int = 0
 
     def session(self, index):
         if index < len(self.sessions):
@@ -152,8 +190,14 @@ def expected_check(cfg, params):
         return 3, 0
     if cfg.se_post == 0:
         return 4, 0
+    if cfg.scope and cfg.domain >= params.num_domains:
+        return 25, 0
     for index in range(count):
         sess = cfg.session(index)
+        if cfg.scope:
+            code = scope_code(sess, cfg, params)
+            if code:
+                return code, index
         if sess.mode == 3:
             code = memory_code(sess, params)
             if code:
@@ -175,6 +219,20 @@ def expected_check(cfg, params):
         if code:
             return code, index
     return 0, 0
+
+
+def scope_code(sess, cfg, params):
+    """Code 26 to 28 of a session in a run of one domain, 0 when it passes them."""
+    if sess.mode != 0:
+        return 26
+    if sess.domains != 1 << cfg.domain:
+        return 27
+    ctrl = [p for p in range(params.num_tp_ctrl) if (sess.tp_ctrl >> p) & 1]
+    obs = [p for p in range(params.num_tp_obs) if (sess.tp_obs >> p) & 1]
+    if any(params.tp_ctrl_domain(p) != cfg.domain for p in ctrl) or \
+            any(params.tp_obs_domain(p) != cfg.domain for p in obs):
+        return 28
+    return 0
 
 
 def memory_code(sess, params):
@@ -588,6 +646,9 @@ class SeqBench:
             if name == "mask_seed":
                 value &= (1 << self.params.prpg_width) - 1
             self.write(f"rf_sess_{name}", value)
+        # The regfile masks the test point words to the build
+        self.write("rf_tp_ctrl", sess.tp_ctrl & ((1 << max(self.params.num_tp_ctrl, 1)) - 1))
+        self.write("rf_tp_obs", sess.tp_obs & ((1 << max(self.params.num_tp_obs, 1)) - 1))
 
     def drive_globals(self):
         self.write("rf_run_sessions", self.cfg.run_sessions)
@@ -595,6 +656,8 @@ class SeqBench:
         self.write("rf_se_pre", self.cfg.se_pre)
         self.write("rf_se_post", self.cfg.se_post)
         self.write("rf_timeout", self.cfg.timeout)
+        self.write("rf_run_scope", self.cfg.scope)
+        self.write("rf_run_domain", self.cfg.domain)
 
     async def reset(self, cycles=3):
         # Give rst_n a falling edge before the first clock edge
@@ -743,6 +806,8 @@ def check_check_phase(bench, start, expect):
         sample = trace[cycle]
         assert sample["gates_open"] and not sample["test_mode"] and not sample["scan_on"], \
             f"cycle {cycle}: CUT control moved during the check"
+        assert not sample["domain_test"] and not sample["iso"], \
+            f"cycle {cycle}: domain test mode or isolation moved during the check"
         assert not (sample["rst_req"] or sample["tp_load"] or sample["tp_clear"]
                     or sample["sess_start"] or sample["res_clear"]), \
             f"cycle {cycle}: strobe during the check"
@@ -879,8 +944,23 @@ def check_full_run(bench, start, expect):
     if pending is not None and expect.get("stop_from_pending", False):
         assert trace[pending]["stop"], f"seq_stop low in cycle {pending} after the abort"
 
+    check_chip_domains(bench, start, end)
     check_exit(bench, start, end)
     check_end_events(trace, end, source)
+
+
+def check_chip_domains(bench, start, end):
+    """Whole-chip runs: every domain bit follows test mode, no isolation, every domain reset."""
+    every = (1 << bench.params.num_domains) - 1
+    for cycle in range(start, min(end + 3, len(bench.trace))):
+        sample = bench.trace[cycle]
+        assert sample["domain_test"] == (every if sample["test_mode"] else 0), \
+            f"cycle {cycle}: domain test {sample['domain_test']:#x} with test mode " \
+            f"{sample['test_mode']}"
+        assert (sample["iso"], sample["scope"], sample["scope_domain"]) == (0, 0, 0), \
+            f"cycle {cycle}: isolation or scope in a whole-chip run"
+        assert sample["rst_domains"] == every and sample["domain_run"] == every, \
+            f"cycle {cycle}: rst_domains {sample['rst_domains']:#x} in a whole-chip run"
 
 
 def check_fast_forward(bench, index, begin, sess_start, first, steps):
@@ -1011,3 +1091,105 @@ def check_exit(bench, start, end):
 
 def make_rng(seed):
     return random.Random(seed)
+
+
+# Runs of one domain
+
+def check_scope_run(bench, start, expect=None):
+    """Entry and exit of a run of domain D at the sequencer's ports, and its scope outputs.
+
+    E is the edge at which a whole-chip run closes its gates, one edge after the check passes
+    (res_clear). The gate enable flop follows seq_gates_open one edge later and cut_se
+    follows seq_scan_on one edge later.
+    """
+    expect = dict(expect or {})
+    trace, params, cfg = bench.trace, bench.params, bench.cfg
+    domain = cfg.domain
+    own = 1 << domain
+    every = (1 << params.num_domains) - 1
+    end = first_where(trace, lambda s: s["evt_done"] or s["evt_cfg_error"], start + 1)
+    assert end is not None, "run never ended"
+    assert trace[end]["evt_done"] and not trace[end]["busy"], "run ended without done"
+
+    # Scope outputs from the START edge to the idle edge
+    for cycle in range(start + 1, end):
+        sample = trace[cycle]
+        assert (sample["scope"], sample["scope_domain"]) == (1, domain), \
+            f"cycle {cycle}: scope {sample['scope']} domain {sample['scope_domain']}"
+        assert sample["domain_run"] == own and sample["rst_domains"] == own, \
+            f"cycle {cycle}: domain_run {sample['domain_run']:#x} rst_domains " \
+            f"{sample['rst_domains']:#x}, expected {own:#x}"
+        assert not sample["test_mode"], f"cycle {cycle}: cut_test_mode high in a run of D"
+        assert not (sample["domain_test"] | sample["iso"]) & ~own, \
+            f"cycle {cycle}: another domain in test or isolated"
+    for cycle in (start, end):
+        sample = trace[cycle]
+        assert (sample["scope"], sample["scope_domain"], sample["domain_run"],
+                sample["rst_domains"], sample["domain_test"], sample["iso"]) == \
+            (0, 0, every, every, 0, 0), f"cycle {cycle}: scope outputs not idle"
+
+    # Entry
+    clears = cycles_where(trace, "res_clear", start, end)
+    assert len(clears) == 1, f"res_clear pulsed {len(clears)} times"
+    entry = clears[0] + 1
+    iso_edge = first_where(trace, lambda s: s["iso"], start)
+    gate_edge = first_where(trace, lambda s: not s["gates_open"], start) + 1
+    test_edge = first_where(trace, lambda s: s["domain_test"], start)
+    scan_edge = first_where(trace, lambda s: s["scan_on"], start) + 1
+    tp_edge = cycles_where(trace, "tp_load", start, end)[0] + 1
+    got = {"isolate": iso_edge, "close": gate_edge, "test mode": test_edge,
+           "test points": tp_edge, "scan on": scan_edge}
+    want = {"isolate": entry, "close": entry + ENTRY_CLOSE, "test mode": entry + ENTRY_TEST,
+            "test points": entry + ENTRY_TEST, "scan on": entry + ENTRY_SCAN}
+    assert got == want, f"entry edges {got}, expected {want}"
+    assert trace[iso_edge]["iso"] == own and trace[test_edge]["domain_test"] == own
+
+    # Sessions
+    starts = cycles_where(trace, "sess_start", start, end)
+    expected_count = expect.get("sessions_started", cfg.run_sessions)
+    assert len(starts) == expected_count, f"{len(starts)} sessions started, " \
+        f"expected {expected_count}"
+    for cycle in starts:
+        sample = trace[cycle]
+        assert sample["domain_test"] == own and sample["iso"] == own and \
+            not sample["gates_open"], f"cycle {cycle}: session started outside test of D"
+    ran = cycles_where(trace, "res_ran", start, end + 1)
+    assert len(ran) == expect.get("sessions_ran", cfg.run_sessions), \
+        f"{len(ran)} sessions ran"
+
+    # Exit
+    scan_off = first_where(trace, lambda s: not s["scan_on"], scan_edge)
+    stop_edge = scan_off + 1
+    request = first_where(trace, lambda s: s["rst_req"], start)
+    assert request == stop_edge + 1, f"rst_req rises at {request}, cut_se low at {stop_edge}"
+    release = expect.get("release")
+    if release is None:
+        rises = [cycle for cycle, level in bench.ack_cycles if level == 1 and cycle >= request]
+        assert rises, "acknowledge never rose"
+        release = rises[0] + SYNC_EDGES + 1
+    assert all(trace[c]["domain_test"] == own and trace[c]["iso"] == own
+               for c in range(test_edge, release)), "D left test or isolation before the release"
+    assert not any(trace[c]["gates_open"] for c in range(gate_edge - 1, release - 1)), \
+        "D's gate opened before the release"
+    assert trace[release - 1]["gates_open"] and trace[release - 1]["tp_clear"], \
+        "gate and test points not released with domain test mode"
+    assert trace[release]["domain_test"] == 0, f"domain test mode not released at {release}"
+    unisolate = first_where(trace, lambda s: not s["iso"], release)
+    end_request = first_where(trace, lambda s: not s["rst_req"], release)
+    assert (unisolate, end_request) == (release + EXIT_UNISOLATE, release + EXIT_END_REQUEST), \
+        f"isolation falls at {unisolate}, rst_req at {end_request}, release at {release}"
+    assert all(trace[c]["state"] == STATE_RELEASE for c in range(release, end_request)), \
+        "release steps do not show state 8"
+    falls = [cycle for cycle, level in bench.ack_cycles if level == 0 and cycle >= release - 2]
+    assert falls, "acknowledge never fell"
+    idle = max(falls[0] + SYNC_EDGES + 1, end_request)
+    assert end == idle, f"idle at {end}, expected {idle}"
+    return end
+
+
+# Entry and exit edges of a run of one domain, counted from E and Y
+ENTRY_CLOSE = 2
+ENTRY_TEST = 3
+ENTRY_SCAN = 4
+EXIT_UNISOLATE = 2
+EXIT_END_REQUEST = 3

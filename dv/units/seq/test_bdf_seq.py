@@ -12,20 +12,27 @@ from seq_bench import (
     ABORT_TAP_RESET,
     ABORT_TIMEOUT,
     HANDSHAKE_LIMIT,
+    SYNC_EDGES,
     TIMEOUT_UNIT,
+    TP_CTRL_OFFSET,
+    TP_OBS_OFFSET,
     RunConfig,
     SeqBench,
     Session,
     ceil_div,
     cycles_where,
     check_check_phase,
+    check_chip_domains,
     check_end_events,
     check_full_run,
+    check_scope_run,
+    domain_points,
     expected_check,
     first_where,
     make_rng,
     progress,
     random_config,
+    tp_domain_parameter,
 )
 
 SEED = 20240611
@@ -34,6 +41,7 @@ RANDOM_RUNS = 24
 
 STATE_EXIT_REQ = 7
 STATE_EXIT_WAIT = 9
+STICKY_EDGES = 1
 
 
 # Configurations
@@ -236,6 +244,9 @@ async def run_once(bench, cfg, expect=None, *, tap=False, limit=200000):
         check_check_phase(bench, start, expect)
     elif code:
         check_check_phase(bench, start, {"kind": "cfg_error", "code": code, "session": session})
+    elif cfg.scope:
+        end = check_scope_run(bench, start, expect)
+        check_end_events(bench.trace, end, 0)
     else:
         check_full_run(bench, start, expect)
     return start
@@ -371,9 +382,142 @@ async def run_with_abort(bench, cfg, kind, *, tap=False, source=ABORT_KEY, **whe
     expect = abort_expectation(kind, record, cfg, session=session, filler=filler, source=source)
     if expect.get("kind") == "check_abort":
         check_check_phase(bench, start, expect)
+    elif cfg.scope:
+        end = check_scope_run(bench, start, expect)
+        effective = expect["abort"]["effective"]
+        check_end_events(bench.trace, end, source if effective else 0)
     else:
         check_full_run(bench, start, expect)
     return start
+
+
+# Runs of one domain
+
+def scope_session(params, domain, index=0, patterns=None):
+    """A valid BIST session of domain D, with every test point of D enabled."""
+    sess = base_session(params, index, patterns)
+    return replace(
+        sess,
+        domains=1 << domain,
+        tp_ctrl=domain_points(params.num_tp_ctrl, params.tp_ctrl_domain, domain),
+        tp_obs=domain_points(params.num_tp_obs, params.tp_obs_domain, domain),
+    )
+
+
+def scope_config(params, domain, sessions=None, **overrides):
+    cfg = base_config(params, sessions=sessions, scope=1, domain=domain, **overrides)
+    cfg.sessions = [scope_session(params, domain, index) for index in range(params.num_sessions)]
+    return cfg
+
+
+def other_point(count, domain_of, domain):
+    """Highest point outside domain D, or None."""
+    points = [point for point in range(count) if domain_of(point) != domain]
+    return points[-1] if points else None
+
+
+def scope_error_cases(params):
+    """Directed refusals of runs of one domain, as (name, config, code)."""
+    domains = params.num_domains
+    last = domains - 1
+    base = scope_config(params, last, sessions=1)
+    cases = [
+        ("D of the last domain", base, 0),
+        ("whole chip ignores D", replace(base_config(params, sessions=1), domain=7), 0),
+        ("top-up in a run of D", with_session(base, 0, mode=1), 26),
+        ("re-run in a run of D", with_session(base, 0, mode=2, diag_session=0), 26),
+        ("memory session in a run of D", with_session(base, 0, mode=3, mem_set=1,
+                                                      mem_backgrounds=1), 26),
+        ("mode before patterns", with_session(base, 0, mode=1, patterns=0), 26),
+        ("mode before domain set", with_session(base, 0, mode=1, domains=0), 26),
+        ("empty domain set", with_session(base, 0, domains=0), 27),
+        ("every domain", with_session(base, 0, domains=0xFF), 27),
+        ("domain set before patterns", with_session(base, 0, domains=0, patterns=0), 27),
+        ("D's checks before fill", with_session(base, 0, fill=5, domains=0), 27),
+        ("patterns after the scope checks", with_session(base, 0, patterns=0), 6),
+        ("se_post before D", replace(base, se_post=0, domain=7), 4),
+        ("session count before D", replace(base, run_sessions=0, domain=7), 1),
+    ]
+    if domains < 8:
+        cases.append(("D past the build", replace(base, domain=domains), 25))
+        cases.append(("D of 7", replace(base, domain=7), 25))
+        cases.append(("D before session codes", with_session(replace(base, domain=domains), 0,
+                                                            mode=1, patterns=0), 25))
+        cases.append(("set with a bit past the build",
+                      with_session(base, 0, domains=(1 << last) | (1 << domains)), 27))
+    if domains > 1:
+        other = scope_config(params, 0, sessions=1)
+        cases.append(("D of domain 0", other, 0))
+        cases.append(("set of another domain", with_session(base, 0, domains=1), 27))
+        cases.append(("set of D and another", with_session(base, 0, domains=(1 << last) | 1), 27))
+        ctrl = other_point(params.num_tp_ctrl, params.tp_ctrl_domain, last)
+        obs = other_point(params.num_tp_obs, params.tp_obs_domain, last)
+        own = base.sessions[0]
+        cases.append(("control point of another domain",
+                      with_session(base, 0, tp_ctrl=own.tp_ctrl | (1 << ctrl)), 28))
+        cases.append(("observe point of another domain",
+                      with_session(base, 0, tp_obs=own.tp_obs | (1 << obs)), 28))
+        cases.append(("only another domain's point",
+                      with_session(base, 0, tp_ctrl=1 << ctrl, tp_obs=0), 28))
+        cases.append(("test points before patterns",
+                      with_session(base, 0, tp_obs=1 << obs, patterns=0), 28))
+        cases.append(("domain set before test points",
+                      with_session(base, 0, tp_obs=1 << obs, domains=0), 27))
+        cases.append(("no test points", with_session(base, 0, tp_ctrl=0, tp_obs=0), 0))
+        cases.append(("whole chip ignores test point domains",
+                      with_session(base_config(params, sessions=1), 0, tp_ctrl=1 << ctrl,
+                                   tp_obs=1 << obs), 0))
+        if params.num_sessions >= 2:
+            pair = scope_config(params, last, sessions=2)
+            cases.append(("test point in session 1",
+                          with_session(pair, 1, tp_ctrl=pair.sessions[1].tp_ctrl | (1 << ctrl)),
+                          28))
+            cases.append(("mode in session 1", with_session(pair, 1, mode=1), 26))
+    return cases
+
+
+async def withheld_ack_retry(bench, cfg):
+    """Withhold rst_ack, send ABORT keys around the handshake timeout and answer the retry.
+
+    Returns the start cycle, the first request, the cycle of the key taken as a retry and
+    the release edge.
+    """
+    trace = bench.trace
+    bench.cfg = cfg
+    bench.ack_rise, bench.ack_fall = None, 2
+    start = await bench.start_run()
+    await bench.run(until=lambda b: b.trace[-1]["rst_req"], limit=20000)
+    request = len(trace) - 1
+    timeout = request + HANDSHAKE_LIMIT
+
+    # Keys before STICKY shows the timeout are ignored
+    bench.pulse(request + 8, "rf_abort")
+    bench.pulse(timeout, "rf_abort")
+    key = timeout + STICKY_EDGES
+    bench.pulse(key, "rf_abort")
+    await bench.run(cycles=key + 3 - bench.cycle)
+    assert cycles_where(trace, "evt_hs_timeout", request) == [timeout], \
+        f"handshake timeouts {cycles_where(trace, 'evt_hs_timeout', request)}, expected {timeout}"
+    assert all(trace[c]["rst_req"] and trace[c]["state"] == STATE_EXIT_REQ
+               for c in range(request, key + 1)), "an ABORT key before the timeout acted"
+
+    # rst_req falls one edge after the key and rises again, rst_ack being low throughout
+    assert not trace[key + 1]["rst_req"], f"rst_req not dropped at {key + 1}"
+    assert trace[key + 2]["rst_req"], f"rst_req not raised again at {key + 2}"
+    assert all(trace[c]["busy"] and trace[c]["domain_test"] and not trace[c]["gates_open"]
+               for c in range(key, key + 3)), "the retry left test state"
+    assert {trace[c]["rst_domains"] for c in range(request, key + 3)} == \
+        {trace[request]["rst_domains"]}, "rst_domains changed in the retry"
+
+    # The timeout restarts with the new request, so a late answer raises it again
+    answer = key + 2 + HANDSHAKE_LIMIT + 10
+    bench.schedule_ack(answer, 1)
+    await bench.run_to_idle(start)
+    assert cycles_where(trace, "evt_hs_timeout", key + 1, answer) == [key + 2 + HANDSHAKE_LIMIT], \
+        "the handshake timeout did not restart with the retry"
+    release = answer + SYNC_EDGES + 1
+    bench.ack_rise, bench.ack_fall = 1, 1
+    return start, request, key, release
 
 
 # Tests
@@ -654,41 +798,47 @@ async def reset_acknowledge(dut):
 async def reset_in_session(dut):
     bench = await new_bench(dut, RunConfig())
     params = bench.params
-    cfg = base_config(params, sessions=min(2, params.num_sessions))
-    bench.cfg = cfg
-    start = await bench.start_run()
-    loads = {"count": 0}
+    every = (1 << params.num_domains) - 1
+    sessions = min(2, params.num_sessions)
+    for cfg in [base_config(params, sessions=sessions),
+                scope_config(params, params.num_domains - 1, sessions=sessions)]:
+        bench.cfg = cfg
+        start = await bench.start_run()
+        loads = {"count": 0}
 
-    def in_load(b):
-        loads["count"] += b.trace[-1]["shift_load_start"]
-        return loads["count"] >= 3
-    await bench.run(until=in_load, limit=20000)
-    assert bench.trace[-1]["test_mode"] and bench.trace[-1]["busy"], "not in a session"
+        def in_load(b):
+            loads["count"] += b.trace[-1]["shift_load_start"]
+            return loads["count"] >= 3
+        await bench.run(until=in_load, limit=20000)
+        assert bench.trace[-1]["domain_test"] and bench.trace[-1]["busy"], "not in a session"
 
-    # Assert rst_n between edges and expect the outputs to fall back at once
-    progress(f"rst_n low in mid-session, {bench.cycle - start} cycles after START")
-    await Timer(3, unit="ns")
-    dut.rst_n.value = 0
-    await Timer(1, unit="ns")
-    mission = {"busy": 0, "test_mode": 0, "scan_on": 0, "gates_open": 1, "rst_req": 0,
-               "sess_start": 0, "tp_load": 0, "state": 0, "stop": 0, "evt_done": 0,
-               "load_first": 0, "interval_end": 0, "reseed_next": 0}
-    for name, value in mission.items():
-        assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} during reset"
-    for _ in range(3):
+        # Assert rst_n between edges and expect the outputs to fall back at once
+        progress(f"rst_n low in mid-session of scope {cfg.scope}, "
+                 f"{bench.cycle - start} cycles after START")
+        await Timer(3, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        mission = {"busy": 0, "test_mode": 0, "scan_on": 0, "gates_open": 1, "rst_req": 0,
+                   "sess_start": 0, "tp_load": 0, "state": 0, "stop": 0, "evt_done": 0,
+                   "load_first": 0, "interval_end": 0, "reseed_next": 0, "scope": 0,
+                   "scope_domain": 0, "domain_test": 0, "iso": 0, "domain_run": every,
+                   "rst_domains": every}
+        for name, value in mission.items():
+            assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} during reset"
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        for name, value in mission.items():
+            assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} held in reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
         await RisingEdge(dut.clk)
-    for name, value in mission.items():
-        assert bench.read(getattr(dut, f"seq_{name}")) == value, f"seq_{name} held in reset"
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
 
-    # A fresh run passes after the reset
-    progress("fresh run after the reset")
-    bench = SeqBench(dut, cfg)
-    bench.written = {}
-    await bench.run(cycles=4)
-    await run_once(bench, cfg)
+        # A fresh run passes after the reset
+        progress("fresh run after the reset")
+        bench = SeqBench(dut, cfg)
+        bench.written = {}
+        await bench.run(cycles=4)
+        await run_once(bench, cfg)
 
 
 class MemoryStandIn:
@@ -859,6 +1009,122 @@ async def random_runs(dut):
             await run_with_abort(bench, cfg, kind, offset=rng.randint(0, 1))
 
 
+@cocotb.test()
+async def scope_entry_exit(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    timings = [(1, 1), (0, 0), (23, 9)]
+    for domain in range(params.num_domains):
+        rise, fall = timings[domain % len(timings)]
+        bench.ack_rise, bench.ack_fall = rise, fall
+        cfg = scope_config(params, domain, sessions=min(2, params.num_sessions),
+                           div_sel=domain % 3)
+        progress(f"run of domain {domain}: rst_ack after {rise}, released after {fall}")
+        await run_once(bench, cfg)
+    bench.ack_rise, bench.ack_fall = 1, 1
+    progress("whole-chip run after the runs of one domain")
+    await run_once(bench, base_config(params, sessions=1))
+
+
+@cocotb.test()
+async def scope_config_errors(dut):
+    bench = await new_bench(dut, RunConfig())
+    cases = scope_error_cases(bench.params)
+    for number, (name, cfg, code) in enumerate(cases):
+        expected, session = expected_check(cfg, bench.params)
+        assert expected == code, f"case '{name}' builds code {expected}, meant {code}"
+        progress(f"scope case {number + 1}/{len(cases)} '{name}': code {code} session {session}")
+        await run_once(bench, cfg)
+
+    # Code 25 comes before the stream codes, which a passing D reaches
+    base = scope_config(bench.params, 0, sessions=1)
+    bench.write("rf_ssn_source", 1)
+    for name, cfg, code in [("D before stream timeout", replace(base, domain=7), 25),
+                            ("stream timeout after D", base, 19)]:
+        if code == 25 and bench.params.num_domains == 8:
+            continue
+        progress(f"scope case '{name}': code {code}")
+        bench.cfg = cfg
+        await bench.run(cycles=2)
+        start = await bench.start_run()
+        await bench.run_to_idle(start)
+        check_check_phase(bench, start, {"kind": "cfg_error", "code": code, "session": 0})
+    bench.write("rf_ssn_source", 0)
+
+
+@cocotb.test()
+async def scope_aborts(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    domain = params.num_domains - 1
+    cfg = scope_config(params, domain, sessions=min(2, params.num_sessions))
+    progress(f"run of domain {domain}: ABORT key in the check")
+    await run_with_abort(bench, cfg, "check")
+    progress(f"run of domain {domain}: ABORT key in the entry")
+    await run_with_abort(bench, cfg, "enter")
+    progress(f"run of domain {domain}: ABORT key in load 1")
+    await run_with_abort(bench, cfg, "load", session=0, load=1)
+    progress(f"run of domain {domain}: TAP reset of a TAP-started run")
+    await run_with_abort(bench, cfg, "load", tap=True, source=ABORT_TAP_RESET, session=0, load=2)
+    progress(f"run of domain {domain}: ABORT key in the exit")
+    await run_with_abort(bench, cfg, "exit")
+
+    # A session far longer than one timeout unit
+    progress(f"run of domain {domain}: timeout")
+    long_cfg = scope_config(params, domain, sessions=1, timeout=1)
+    long_cfg.sessions[0] = scope_session(params, domain, patterns=200)
+    bench.cfg = long_cfg
+    await bench.run(cycles=2)
+    start = await bench.start_run()
+    await bench.run_to_idle(start)
+    end = check_scope_run(bench, start, {"sessions_started": 1, "sessions_ran": 0})
+    assert end > start + TIMEOUT_UNIT, "the run ended before its timeout"
+    check_end_events(bench.trace, end, ABORT_TIMEOUT)
+
+
+@cocotb.test()
+async def handshake_retry(dut):
+    bench = await new_bench(dut, RunConfig())
+    params = bench.params
+    trace = bench.trace
+    domain = params.num_domains - 1
+
+    progress(f"run of domain {domain}: rst_ack withheld, then a retry")
+    start, request, key, release = await withheld_ack_retry(
+        bench, scope_config(params, domain, sessions=1))
+    end = check_scope_run(bench, start, {"release": release})
+    check_end_events(trace, end, 0)
+
+    progress("whole-chip run: rst_ack withheld, then a retry")
+    start, request, key, release = await withheld_ack_retry(bench, base_config(params, sessions=1))
+    end = first_where(trace, lambda s: s["evt_done"], start + 1)
+    assert all(trace[c]["test_mode"] for c in range(request, release)), "test mode fell early"
+    assert not trace[release]["test_mode"] and trace[release - 1]["gates_open"], \
+        f"no release at {release}"
+    assert trace[release]["rst_req"] and not trace[release + 1]["rst_req"], \
+        "rst_req does not fall one edge after the release"
+    check_chip_domains(bench, start, end)
+    check_end_events(trace, end, 0)
+
+    # An ABORT key in the wait for rst_ack to fall is ignored, even after its timeout
+    progress(f"run of domain {domain}: rst_ack held high, ABORT key ignored")
+    bench.cfg = scope_config(params, domain, sessions=1)
+    bench.ack_rise, bench.ack_fall = 3, None
+    start = await bench.start_run()
+    await bench.run(until=lambda b: b.trace[-1]["state"] == STATE_EXIT_WAIT, limit=20000)
+    waiting_from = len(trace) - 1
+    bench.pulse(waiting_from + HANDSHAKE_LIMIT + 4, "rf_abort")
+    await bench.run(cycles=HANDSHAKE_LIMIT + 20)
+    assert all(s["state"] == STATE_EXIT_WAIT and not s["rst_req"] and s["busy"]
+               and not s["domain_test"] and not s["iso"] for s in trace[waiting_from:]), \
+        "left the release wait"
+    bench.schedule_ack(bench.cycle + 2, 0)
+    await bench.run_to_idle(start)
+    end = check_scope_run(bench, start)
+    check_end_events(trace, end, 0)
+    bench.ack_rise, bench.ack_fall = 1, 1
+
+
 # Builds
 
 SOURCES = [
@@ -874,16 +1140,24 @@ SOURCES = [
 
 SHORT_TESTS = ["config_errors_directed", "multi_session_order", "abort_phases", "timeout",
                "abort_sources_together", "tap_reset", "reset_in_session", "random_runs",
-               "rerun_sessions", "memory_sessions"]
+               "rerun_sessions", "memory_sessions", "scope_entry_exit", "scope_config_errors",
+               "scope_aborts"]
+
+
+def domain_tables(domains, ctrl=16, obs=16):
+    """Test point domain tables of a build, from the bench's staggered rule."""
+    return {"NUM_TP_CTRL": ctrl, "NUM_TP_OBS": obs,
+            "TP_CTRL_DOMAIN": tp_domain_parameter(ctrl, domains, TP_CTRL_OFFSET),
+            "TP_OBS_DOMAIN": tp_domain_parameter(obs, domains, TP_OBS_OFFSET)}
 
 BUILDS = {
-    "small": ({"MAX_CHAIN_LEN": 8}, None),
-    "wide": ({"MAX_CHAIN_LEN": 4, "NUM_CHANNELS": 16, "NUM_DOMAINS": 8, "PRPG_WIDTH": 64,
-              "NUM_SESSIONS": 8, "NUM_SEEDS": 64, "GOLDEN_DEPTH": 1024}, SHORT_TESTS),
-    "narrow": ({"MAX_CHAIN_LEN": 2, "NUM_CHANNELS": 1, "NUM_DOMAINS": 1, "PRPG_WIDTH": 16,
-                "NUM_SESSIONS": 1, "NUM_SEEDS": 1, "GOLDEN_DEPTH": 1},
+    "small": (dict(domain_tables(2), MAX_CHAIN_LEN=8), None),
+    "wide": (dict(domain_tables(8, 256, 70), MAX_CHAIN_LEN=4, NUM_CHANNELS=16, NUM_DOMAINS=8,
+                  PRPG_WIDTH=64, NUM_SESSIONS=8, NUM_SEEDS=64, GOLDEN_DEPTH=1024), SHORT_TESTS),
+    "narrow": (dict(domain_tables(1, 1, 1), MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
+                    PRPG_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=1),
                ["config_errors_directed", "config_errors_random", "abort_phases", "timeout",
-                "memory_sessions"]),
+                "memory_sessions", "scope_entry_exit", "scope_config_errors", "scope_aborts"]),
 }
 
 
@@ -897,6 +1171,7 @@ def test_bdf_seq(build, **kwargs):
         includes=[REPO_ROOT / "rtl" / "include"],
         parameters=parameters,
         testcase=testcase,
+        build_name=f"bdf_seq_{build}",
         **kwargs,
     )
 
