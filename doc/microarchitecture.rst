@@ -280,12 +280,12 @@ Clock gating
 domain's program. The flop drives ``bdf_clock_gate``, whose latch is open while ``clk``
 is low, so a flop that is high in cycle ``P - 1`` gives exactly one pulse at edge ``P``.
 
-Run of one domain
-=================
+Datapath in a run of one domain
+===============================
 
-In a run of one domain ``D`` the sequencer holds ``seq_scope`` high, ``seq_scope_domain``
-at ``D`` and ``seq_domain_run`` at bit ``D`` alone, from the START edge until it is idle
-again. The datapath units treat all three as constants of the run.
+The datapath units take ``seq_scope``, ``seq_scope_domain`` and ``seq_domain_run`` as
+constants of the run, because the sequencer holds them from the START edge to the idle
+edge.
 
 .. list-table::
    :header-rows: 1
