@@ -115,23 +115,23 @@ module bdf_seq_check #(
   localparam [2:0] STEP_STREAM = 3'd7;
   localparam [3:0] MULTIPLY_LAST = 4'd15;
 
-  reg  [2:0] check_step_q;
-  reg  [2:0] check_sess_q;
-  reg        topup_s1;
-  reg  [1:0] stream_count_q;
+  reg [2:0] check_step_q;
+  reg [2:0] check_sess_q;
+  reg topup_s1;
+  reg [1:0] stream_count_q;
 
-  wire       check_last_sess = ({1'b0, check_sess_q} + 4'd1) == rf_run_sessions;
-  wire       check_decide = check_run && (check_step_q == STEP_DECIDE);
+  wire check_last_sess = ({1'b0, check_sess_q} + 4'd1) == rf_run_sessions;
+  wire check_decide = check_run && (check_step_q == STEP_DECIDE);
 
   // Follow a re-run session to its target
-  reg        target_pass_q;
-  reg        target_high_q;
-  reg  [2:0] target_q;
-  reg  [3:0] multiply_count_q;
-  reg        first_rerun_q;
-  reg  [2:0] first_target_q;
+  reg target_pass_q;
+  reg target_high_q;
+  reg [2:0] target_q;
+  reg [3:0] multiply_count_q;
+  reg first_rerun_q;
+  reg [2:0] first_target_q;
 
-  wire       check_fields = check_run && (check_step_q == STEP_FIELDS);
+  wire check_fields = check_run && (check_step_q == STEP_FIELDS);
   wire       check_follow = check_fields && !target_pass_q && (rf_sess_mode == MODE_RERUN) &&
       !check_scope;
 
@@ -303,37 +303,57 @@ module bdf_seq_check #(
   localparam integer TP_CTRL_WORDS = (TP_CTRL_BITS + 31) / 32;
   localparam integer TP_OBS_WORDS = (TP_OBS_BITS + 31) / 32;
 
+  reg [TP_CTRL_BITS-1:0] ctrl_in_domain;
+  reg [TP_OBS_BITS-1:0] obs_in_domain;
   reg [TP_CTRL_BITS-1:0] ctrl_in_domain_q;
-  reg [ TP_OBS_BITS-1:0] obs_in_domain_q;
+  reg [TP_OBS_BITS-1:0] obs_in_domain_q;
   integer point;
+
+  always @* begin
+    for (point = 0; point < TP_CTRL_BITS; point = point + 1) begin
+      ctrl_in_domain[point] = (point >= NUM_TP_CTRL) ||
+          (TP_CTRL_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
+    end
+    for (point = 0; point < TP_OBS_BITS; point = point + 1) begin
+      obs_in_domain[point] = (point >= NUM_TP_OBS) ||
+          (TP_OBS_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_in_domain_q <= {TP_CTRL_BITS{1'b1}};
       obs_in_domain_q  <= {TP_OBS_BITS{1'b1}};
     end else begin
-      for (point = 0; point < TP_CTRL_BITS; point = point + 1) begin
-        ctrl_in_domain_q[point] <= (point >= NUM_TP_CTRL) ||
-            (TP_CTRL_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
-      end
-      for (point = 0; point < TP_OBS_BITS; point = point + 1) begin
-        obs_in_domain_q[point] <= (point >= NUM_TP_OBS) ||
-            (TP_OBS_DOMAIN[DOMAIN_FIELD*point+:DOMAIN_FIELD] == check_domain);
-      end
+      ctrl_in_domain_q <= ctrl_in_domain;
+      obs_in_domain_q  <= obs_in_domain;
     end
   end
 
   // Reduce the enables outside the domain one word at a time
-  wire [TP_CTRL_WORDS*32-1:0] ctrl_outside = {{(TP_CTRL_WORDS * 32 - TP_CTRL_BITS) {1'b0}},
-      rf_tp_ctrl & ~ctrl_in_domain_q};
-  wire [TP_OBS_WORDS*32-1:0] obs_outside = {{(TP_OBS_WORDS * 32 - TP_OBS_BITS) {1'b0}},
-      rf_tp_obs & ~obs_in_domain_q};
+  wire [TP_CTRL_WORDS*32-1:0] ctrl_outside = {
+    {(TP_CTRL_WORDS * 32 - TP_CTRL_BITS) {1'b0}}, rf_tp_ctrl & ~ctrl_in_domain_q
+  };
+  wire [TP_OBS_WORDS*32-1:0] obs_outside = {
+    {(TP_OBS_WORDS * 32 - TP_OBS_BITS) {1'b0}}, rf_tp_obs & ~obs_in_domain_q
+  };
+  reg [TP_CTRL_WORDS-1:0] ctrl_outside_words;
+  reg [TP_OBS_WORDS-1:0] obs_outside_words;
   reg [TP_CTRL_WORDS-1:0] ctrl_outside_s1;
   reg [TP_OBS_WORDS-1:0] obs_outside_s1;
   reg scope_mode_bad_s1;
   reg scope_set_bad_s1;
   reg scope_points_bad_s2;
   integer word;
+
+  always @* begin
+    for (word = 0; word < TP_CTRL_WORDS; word = word + 1) begin
+      ctrl_outside_words[word] = |ctrl_outside[32*word+:32];
+    end
+    for (word = 0; word < TP_OBS_WORDS; word = word + 1) begin
+      obs_outside_words[word] = |obs_outside[32*word+:32];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,12 +362,8 @@ module bdf_seq_check #(
       scope_mode_bad_s1 <= 1'b0;
       scope_set_bad_s1  <= 1'b0;
     end else if (check_run && (check_step_q == STEP_FIELDS)) begin
-      for (word = 0; word < TP_CTRL_WORDS; word = word + 1) begin
-        ctrl_outside_s1[word] <= |ctrl_outside[32*word+:32];
-      end
-      for (word = 0; word < TP_OBS_WORDS; word = word + 1) begin
-        obs_outside_s1[word] <= |obs_outside[32*word+:32];
-      end
+      ctrl_outside_s1   <= ctrl_outside_words;
+      obs_outside_s1    <= obs_outside_words;
       scope_mode_bad_s1 <= check_scope && (rf_sess_mode != MODE_BIST);
       scope_set_bad_s1  <= check_scope && (rf_sess_domains != (8'd1 << check_domain));
     end

@@ -53,11 +53,7 @@ bind bdf_lbist_top bdf_apb_checker #(
     .seq_test_mode(seq_test_mode)
 );
 
-bind bdf_seq bdf_seq_checker #(
-    .NUM_DOMAINS(NUM_DOMAINS)
-) u_seq_checker (
-    .*
-);
+bind bdf_seq bdf_seq_checker #(.NUM_DOMAINS(NUM_DOMAINS)) u_seq_checker (.*);
 
 bind bdf_lbist_top bdf_occ_checker #(
     .NUM_DOMAINS  (NUM_DOMAINS),

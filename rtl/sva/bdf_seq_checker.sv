@@ -120,8 +120,7 @@ module bdf_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_scope |-> seq_busy);
 
   seq_rst_domains_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rst_req |-> $stable(seq_rst_domains));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rst_req |-> $stable(seq_rst_domains));
 
   // Isolation spans the test mode of the domain
   seq_test_under_iso :
