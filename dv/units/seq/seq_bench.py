@@ -23,6 +23,12 @@ TAIL_CYCLES = 4
 # Shift periods of the stand-in raw unload, which the sequencer does not see
 RAW_UNLOAD_PERIODS = 5
 SYNC_EDGES = 2
+# Entry and exit edges of a run of one domain, counted from E and Y
+ENTRY_CLOSE = 2
+ENTRY_TEST = 3
+ENTRY_SCAN = 4
+EXIT_UNISOLATE = 2
+EXIT_END_REQUEST = 3
 
 CONTROL_OUTPUTS = [
     "busy", "test_mode", "tap_started", "rst_req", "state", "session", "pattern",
@@ -1186,10 +1192,3 @@ def check_scope_run(bench, start, expect=None):
     assert end == idle, f"idle at {end}, expected {idle}"
     return end
 
-
-# Entry and exit edges of a run of one domain, counted from E and Y
-ENTRY_CLOSE = 2
-ENTRY_TEST = 3
-ENTRY_SCAN = 4
-EXIT_UNISOLATE = 2
-EXIT_END_REQUEST = 3
