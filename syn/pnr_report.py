@@ -116,24 +116,144 @@ def read_elapsed(log_path):
     return found
 
 
-def read_port_delays(sdc_path):
-    """Ports with the values of their input or output delays, as min and max, from the
-    written SDC."""
-    delays = {}
-    pattern = re.compile(r"set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\]"
-                         r"((?: -(?:min|max|rise|fall|add_delay))*) \[get_ports \{([^}]+)\}\]")
-    for number, line in enumerate(sdc_path.read_text().splitlines(), start=1):
-        if not re.match(r"set_(input|output)_delay\b", line):
+NUMBER = re.compile(r"[-+]?(?:\d+\.?\d*|\.\d+)(?:[eE][-+]?\d+)?")
+DELAY_SWITCHES = {"-min", "-max", "-rise", "-fall", "-clock_fall", "-add_delay",
+                  "-network_latency_included", "-source_latency_included"}
+
+
+def split_words(text):
+    """Split one Tcl command into words, keeping braced and bracketed words whole."""
+    words = []
+    index = 0
+    while index < len(text):
+        if text[index].isspace():
+            index += 1
             continue
-        match = pattern.fullmatch(line.strip())
-        if not match:
-            raise ValueError(f"{sdc_path.name}:{number}: delay not understood: {line}")
-        kind, value, _, flags, names = match.groups()
-        kinds = [flag for flag in ("min", "max") if f"-{flag}" in flags] or ["min", "max"]
-        for name in names.split():
-            for delay in kinds:
-                delays.setdefault(name, {}).setdefault(f"{kind} {delay}", []).append(float(value))
+        start = index
+        if text[index] in "{[":
+            opening = text[index]
+            closing = "}" if opening == "{" else "]"
+            depth = 0
+            while index < len(text):
+                if text[index] == opening:
+                    depth += 1
+                elif text[index] == closing:
+                    depth -= 1
+                    if depth == 0:
+                        break
+                index += 1
+            if depth:
+                raise ValueError(f"unbalanced {opening}")
+            index += 1
+            if index < len(text) and not text[index].isspace():
+                raise ValueError(f"text after {closing}")
+        else:
+            while index < len(text) and not text[index].isspace():
+                if text[index] in "{}[]":
+                    raise ValueError(f"{text[index]} inside a word")
+                index += 1
+        words.append(text[start:index])
+    return words
+
+
+def read_collection(word, command):
+    """Names of a [command names] word, with or without braces around the names."""
+    inner = split_words(word[1:-1]) if word.startswith("[") and word.endswith("]") else []
+    if len(inner) != 2 or inner[0] != command:
+        raise ValueError(f"{word} is not [{command} ...]")
+    names = inner[1]
+    if names.startswith("{"):
+        names = names[1:-1]
+    names = names.split()
+    if not names or any(char in name for name in names for char in "{}\\"):
+        raise ValueError(f"{word} does not list names or patterns")
+    return names
+
+
+def read_delay(line):
+    """Kind, clock, switches, value and ports of one set_input_delay or set_output_delay."""
+    words = split_words(line)
+    kind = words[0].removeprefix("set_").removesuffix("_delay")
+    value = None
+    clock = None
+    switches = set()
+    ports = None
+    index = 1
+    while index < len(words):
+        word = words[index]
+        if word == "-clock":
+            if clock is not None or index + 1 == len(words):
+                raise ValueError("-clock repeated or without a clock")
+            index += 1
+            clock_word = words[index]
+            clock = read_collection(clock_word, "get_clocks") if clock_word.startswith("[") else [clock_word]
+            if len(clock) != 1:
+                raise ValueError(f"{clock_word} names more than one clock")
+            clock = clock[0]
+        elif word in DELAY_SWITCHES:
+            switches.add(word[1:])
+        elif NUMBER.fullmatch(word):
+            if value is not None:
+                raise ValueError(f"second delay value {word}")
+            value = float(word)
+        elif word.startswith("[get_ports"):
+            if ports is not None:
+                raise ValueError("second port list")
+            ports = read_collection(word, "get_ports")
+        else:
+            raise ValueError(f"{word} not understood")
+        index += 1
+    if value is None or ports is None:
+        raise ValueError("delay value or port list missing")
+    if {"min", "max"} <= switches or {"rise", "fall"} <= switches:
+        raise ValueError("both -min and -max, or both -rise and -fall")
+    return kind, clock, switches, value, ports
+
+
+def read_port_delays(sdc_path):
+    """Input and output delays of the written SDC by port name or pattern, each as the
+    values set for the rising and the falling data edge of min and of max."""
+    delays = {}
+    lines = []
+    for number, line in enumerate(sdc_path.read_text().splitlines(), start=1):
+        if lines and lines[-1][1].endswith("\\"):
+            lines[-1][1] = lines[-1][1][:-1] + " " + line
+        else:
+            lines.append([number, line])
+    for number, line in lines:
+        line = line.strip()
+        if not re.search(r"set_(input|output)_delay\b", line):
+            continue
+        try:
+            if not re.match(r"set_(input|output)_delay\b", line):
+                raise ValueError("not at the start of the line")
+            kind, _, switches, value, names = read_delay(line)
+        except ValueError as error:
+            raise ValueError(f"{sdc_path.name}:{number}: delay not understood ({error}): {line}")
+
+        # A delay without -min or -max sets both, and one without -rise or -fall both edges
+        bounds = [bound for bound in ("min", "max") if bound in switches] or ["min", "max"]
+        edges = [edge for edge in ("rise", "fall") if edge in switches] or ["rise", "fall"]
+        for name in names:
+            for bound in bounds:
+                for edge in edges:
+                    port = delays.setdefault(name, {}).setdefault(f"{kind} {bound}", {})
+                    port.setdefault(edge, []).append(value)
     return delays
+
+
+def delays_of(delays, name):
+    """Delays that apply to one port, by its own name and by every pattern matching it."""
+    found = {}
+    for key, kinds in delays.items():
+        if key != name:
+            pattern = re.escape(key).replace(r"\*", ".*").replace(r"\?", ".")
+            if "*" not in key and "?" not in key or not re.fullmatch(pattern, name):
+                continue
+        for kind, edges in kinds.items():
+            for edge, values in edges.items():
+                found.setdefault(kind, {}).setdefault(edge, []).extend(values)
+    return found
 
 
 def check_ports(entries, delays, untimed_ports, problems):
@@ -156,10 +276,14 @@ def check_ports(entries, delays, untimed_ports, problems):
 
         # Require both delays in the constraints
         checked += 1
-        set_delays = delays.get(name, {})
+        set_delays = delays_of(delays, name)
         for kind in ("min", "max"):
-            if f"{direction} {kind}" not in set_delays:
+            edges = set_delays.get(f"{direction} {kind}", {})
+            if not edges:
                 problems.append(f"{direction} port {name} has no {kind} {direction} delay")
+            elif len(edges) < 2:
+                missing = "fall" if "rise" in edges else "rise"
+                problems.append(f"{direction} port {name} has no {kind} {direction} delay for its {missing} edge")
 
         # Require a timed path of each kind unless the port is tied off or unused inside
         if arcs == 0:
@@ -190,7 +314,7 @@ def check_offset_delays(entries, delays, offset_delays, problems):
             problems.append(f"no port matches {pattern}, so its clock offset is not checked")
             continue
         for name in names:
-            values = delays.get(name, {}).get(kind)
+            values = [value for edge in delays_of(delays, name).get(kind, {}).values() for value in edge]
             if not values:
                 problems.append(f"port {name} has no {kind} delay for the clock offset")
             elif max(values) > limit + 1e-6:
