@@ -19,15 +19,11 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 }
 
 # Clock domain crossings
-# Every path between the groups goes through one of these crossings, each safe without a
-# timing check between the clocks:
+# Every path between the groups goes through one of these crossings:
 # - The bridge request and acknowledge between clk and tck pass two-flop synchronizers,
 #   and the request data is held stable while the request is high.
 # - Both stream FIFOs pass gray-coded pointers through two-flop synchronizers, and a word
-#   is read only after the pointer that covers it has crossed. The pointer bits must
-#   arrive within one period of each other. OpenSTA takes no -datapath_only and applies
-#   no set_max_delay between asynchronous groups, so this skew is not timed here. The
-#   pointer paths are a flop and a wire inside the stream wrapper, far below a period.
+#   is read only after the pointer that covers it has crossed.
 # - The FIFO empty request and answer and the node enable cross as levels through
 #   two-flop synchronizers.
 # - The node fields (receive and transmit enables, packet length, field offset) reach the
@@ -37,10 +33,27 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 # - The overrun, in-step and node-enabled status levels cross to clk through two-flop
 #   synchronizers.
 # - The ssn_clk reset synchronizer releases from the rst_n port, which is false below.
-# ssn_clk shares its reference with clk in stream mode but comes at any phase, so it is
-# asynchronous to clk as well as to tck.
-set_clock_groups -asynchronous -group [get_clocks {clk cut_clk_*}] -group [get_clocks tck] \
-  -group [get_clocks ssn_clk]
+# tck is asynchronous to every other clock, and its crossings need no timing check.
+set_clock_groups -asynchronous -group [get_clocks tck] \
+  -group [get_clocks {clk cut_clk_* ssn_clk}]
+
+# Bound the crossings between clk and ssn_clk
+# ssn_clk shares its reference with clk in stream mode but comes at any phase, so the
+# setup and hold checks between them are false. The bits of a gray pointer must still
+# reach their synchronizer within one period of each other, or a sample can see two
+# bits change and read a pointer that was never written. Every path between the two
+# clocks is therefore held to the period of the faster one, launch clock latency
+# excluded, which bounds the skew between the bits. The words, the node fields and the
+# levels need less and meet it with margin. OpenSTA takes no -datapath_only, and a false
+# path between the clocks would win over any set_max_delay however narrow its -from and
+# -to, so the setup checks are replaced by the maximum delay rather than cut.
+set crossing_max [expr {min($clk_period, $ssn_period)}]
+set_max_delay $crossing_max -ignore_clock_latency -from [get_clocks {clk cut_clk_*}] \
+  -to [get_clocks ssn_clk]
+set_max_delay $crossing_max -ignore_clock_latency -from [get_clocks ssn_clk] \
+  -to [get_clocks {clk cut_clk_*}]
+set_false_path -hold -from [get_clocks {clk cut_clk_*}] -to [get_clocks ssn_clk]
+set_false_path -hold -from [get_clocks ssn_clk] -to [get_clocks {clk cut_clk_*}]
 
 # Port budgets as a fraction of the clk period
 set in_max [expr {0.30 * $clk_period}]

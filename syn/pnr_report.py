@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-from synth_report import read_sections
+from synth_report import check_crossings, read_sections
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
@@ -38,6 +38,7 @@ DESIGNS = {
             (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
         ],
         "offset_delays": [],
+        "crossings": True,
     },
     "collar": {
         "design": "bdf_mbist_collar_{build}",
@@ -56,6 +57,7 @@ DESIGNS = {
              r"|cmd_element\[\d+\]|cmd_pass|cmd_repair|chain_si", "input min", -1.5),
             (r"chain_so", "output min", -2.5),
         ],
+        "crossings": False,
     },
 }
 
@@ -411,6 +413,15 @@ def summarize(sections, delays, mode, build, expected_macros):
                 problems.append(f"{name}: no timed path into the RAM macro")
             continue
         report_path(name, path, problems)
+
+    # Check the stream crossings at both corners
+    if mode["crossings"]:
+        for corner in CORNERS:
+            name = f"crossings {corner}"
+            if name not in sections:
+                problems.append(f"report section missing: {name}")
+                continue
+            check_crossings(sections[name], corner, problems)
 
     check_ports(sections["ports"], delays, mode["untimed"], problems)
     check_offset_delays(sections["ports"], delays, mode["offset_delays"], problems)

@@ -8,6 +8,7 @@ foreach name {RESULTS_DIR TIMING_DIR SDC_FILE CORNERS SLOW_LIB_FILES FAST_LIB_FI
 }
 set timing_dir $::env(TIMING_DIR)
 file mkdir $timing_dir
+source [file join [file dirname [file normalize [info script]]] crossing_timing.tcl]
 foreach name {6_final.odb 6_final.spef} {
   if { ![file exists $::env(RESULTS_DIR)/$name] } {
     puts "pnr_timing: $::env(RESULTS_DIR)/$name is missing"
@@ -147,6 +148,13 @@ foreach {check delay} {setup max hold min} {
       puts $summary "startpoint [get_full_name [get_property $path_end startpoint]]"
       puts $summary "endpoint [get_full_name [get_property $path_end endpoint]]"
     }
+  }
+}
+
+# Time the stream crossings where the design has ssn_clk
+if { [llength [get_clocks -quiet ssn_clk]] > 0 } {
+  foreach corner $::env(CORNERS) {
+    write_crossings $summary $corner
   }
 }
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesis and timing summary"""
 
+import re
 import sys
 from pathlib import Path
 
@@ -8,6 +9,54 @@ CLOCKS = ("clk", "tck", "ssn_clk", "cut_clk")
 TIMED = [("setup", clock, "slow") for clock in CLOCKS] + [("hold", clock, "fast") for clock in CLOCKS]
 PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
 LISTED_PATHS = 10
+DEFS = Path(__file__).resolve().parent.parent / "rtl" / "include" / "bdf_defs.vh"
+STATUS_BITS = 3
+
+
+def crossing_widths(defs_path=DEFS):
+    """Synchronized bits of each stream crossing, from the FIFO depths of the RTL."""
+    text = defs_path.read_text()
+    depths = {}
+    for name in ("SSN_RX_DEPTH_LOG2", "SSN_TX_DEPTH_LOG2"):
+        match = re.search(rf"localparam\s+integer\s+{name}\s*=\s*(\d+)\s*;", text)
+        if not match:
+            raise ValueError(f"{defs_path.name}: {name} not found")
+        depths[name] = int(match.group(1))
+    widths = {}
+    for side, name in (("rx", "SSN_RX_DEPTH_LOG2"), ("tx", "SSN_TX_DEPTH_LOG2")):
+        widths[f"{side}_write_pointer"] = depths[name] + 1
+        widths[f"{side}_read_pointer"] = depths[name] + 1
+        widths[f"{side}_empty_request"] = 1
+        widths[f"{side}_empty_answer"] = 1
+    widths["node_enable"] = 1
+    widths["node_status"] = STATUS_BITS
+    return widths
+
+
+def check_crossings(entries, corner, problems, widths=None):
+    """Every bit of every stream crossing timed against its maximum delay, none negative."""
+    widths = crossing_widths() if widths is None else widths
+    seen = set()
+    for name, value in entries:
+        fields = value.split()
+        if name not in widths or name in seen or len(fields) not in (2, 5):
+            raise ValueError(f"crossings {corner}: line not understood: {name} {value}")
+        seen.add(name)
+        bits, timed = int(fields[0]), int(fields[1])
+        if bits != widths[name]:
+            problems.append(f"crossing {name}: {bits} synchronizer bits found, {widths[name]} expected")
+        if timed != bits or len(fields) == 2:
+            problems.append(f"crossing {name}: {bits - timed} of {bits} bits without a maximum delay "
+                            f"at the {corner} corner")
+            continue
+        slack, earliest, latest = (float(field) for field in fields[2:])
+        print(f"  crossing {name:<17} {corner}  worst slack {slack:8.3f} ns, arrivals "
+              f"{earliest:.3f} to {latest:.3f} ns over {bits} bit{'s' if bits > 1 else ''}")
+        if slack < 0:
+            problems.append(f"crossing {name}: negative slack {slack:.3f} ns at the {corner} corner")
+    for name in widths:
+        if name not in seen:
+            problems.append(f"crossing {name}: missing from the {corner} corner report")
 
 
 def read_sections(lines):
@@ -66,7 +115,7 @@ def read_constraint_warnings(lines):
 def summarize(sections, build, expected_macros):
     problems = []
     required = ["cells", "area", "repair"] + [" ".join(name) for name in TIMED]
-    required += ["setup_internal clk slow", "setup_paths clk slow", "end"]
+    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "end"]
     for name in required:
         if name not in sections:
             problems.append(f"report section missing: {name}")
@@ -133,6 +182,8 @@ def summarize(sections, build, expected_macros):
         print(f"  failing setup endpoints at the slow corner (first {LISTED_PATHS}):")
         for path in failing[:LISTED_PATHS]:
             print(f"    {path['slack']:8.3f} ns  {path['depth']:>3} cells  {path['startpoint']} -> {path['endpoint']}")
+
+    check_crossings(sections["crossings slow"], "slow", problems)
     return problems
 
 

@@ -8,6 +8,7 @@ foreach name {RESULTS_DIR TIMING_DIR SDC_FILE CORNERS SLOW_LIB_FILES FAST_LIB_FI
 }
 set timing_dir $::env(TIMING_DIR)
 file mkdir $timing_dir
+source [file join [file dirname [file normalize [info script]]] crossing_timing.tcl]
 
 # Read both corners
 define_corners {*}$::env(CORNERS)
@@ -173,6 +174,9 @@ puts $summary "paths [llength $paths]"
 foreach path_end $paths {
   write_path $summary $path_end
 }
+
+# Time the stream crossings
+write_crossings $summary slow
 puts $summary "SECTION end"
 close $summary
 

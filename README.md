@@ -362,8 +362,8 @@ limit and the APB reset rule were added, which add a few gates.
   reset in an INIT wait of the lead-in is not tested. On the two-die bench the TAP
   monitor does not check `tdo` and `tdo_en`, because it is written for the one-die bench,
   and the memory command bus is not compared with the model.
-- The Gray-coded pointers of the stream FIFOs cross between asynchronous clock groups
-  without a skew or maximum delay constraint, so their bit-to-bit skew is not timed.
+- The maximum delay on the stream crossings between `clk` and `ssn_clk` has been timed
+  on the synthesized small build only, and no layout has been run with it.
 - The small build of this RTL routed whole in 221 minutes (figures above), but the last
   step of `make pnr`, the port check of `syn/pnr_report.py`, stops with an error on the
   falling-edge minimum output delay of `ssn_data_out` (`-clock_fall` with a delay of
