@@ -62,11 +62,15 @@ set out_max [expr {0.30 * $clk_period}]
 set out_min [expr {0.0}]
 
 # APB and reset controller
+# rst_domains changes only with rst_req, and the reset controller reads it on the rising
+# edge of rst_req, so it takes the same budget.
 set apb_inputs [get_ports {PSEL PENABLE PWRITE PADDR[*] PWDATA[*] PSTRB[*] PPROT[*]}]
 set_input_delay -clock clk -max $in_max $apb_inputs
 set_input_delay -clock clk -min $in_min $apb_inputs
-set_output_delay -clock clk -max $out_max [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req}]
-set_output_delay -clock clk -min $out_min [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req}]
+set_output_delay -clock clk -max $out_max \
+  [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req rst_domains[*]}]
+set_output_delay -clock clk -min $out_min \
+  [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req rst_domains[*]}]
 set_input_delay -clock clk -max $in_max [get_ports rst_ack]
 set_input_delay -clock clk -min $in_min [get_ports rst_ack]
 
@@ -86,14 +90,16 @@ set cut_out_min [expr {-0.20 * $clk_period}]
 
 # CUT scan ports, launched and captured by the domain clocks
 # A chain may belong to any domain, so the shared ports are timed against every one.
+# cut_se[d] and cut_domain_test[d] reach only the logic and the collars of domain d, so
+# each is timed against its own domain clock.
 set cut_shared [get_ports {cut_si[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
 for {set domain 0} {$domain < $domains} {incr domain} {
   set cut_clock [get_clocks cut_clk_$domain]
-  set cut_enable [get_ports "cut_se\[$domain\]"]
+  set cut_own [get_ports "cut_se\[$domain\] cut_domain_test\[$domain\]"]
   set_output_delay -clock $cut_clock -max $cut_out_max -add_delay $cut_shared
   set_output_delay -clock $cut_clock -min $cut_out_min -add_delay $cut_shared
-  set_output_delay -clock $cut_clock -max $cut_out_max $cut_enable
-  set_output_delay -clock $cut_clock -min $cut_out_min $cut_enable
+  set_output_delay -clock $cut_clock -max $cut_out_max $cut_own
+  set_output_delay -clock $cut_clock -min $cut_out_min $cut_own
   set_input_delay -clock $cut_clock -max $in_max -add_delay [get_ports {cut_so[*]}]
   set_input_delay -clock $cut_clock -min $in_min -add_delay [get_ports {cut_so[*]}]
 }
@@ -102,9 +108,22 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 # Every CUT output changes only at a clk edge without a pulse of its domains, at least a
 # cycle after the last one (cut_si half a shift period after a shift pulse, cut_se after
 # the last shift or capture pulse, the test enables while the clocks are stopped), so
-# the same-edge hold check would describe a race that cannot occur.
-set cut_outputs [get_ports {cut_si[*] cut_se[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
+# the same-edge hold check would describe a race that cannot occur. cut_domain_test[d]
+# rises a cycle after the last mission pulse of domain d and falls at the edge where its
+# gate opens, whose first pulse comes a cycle later.
+set cut_outputs [get_ports {cut_si[*] cut_se[*] cut_test_mode cut_domain_test[*]
+  cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
 set_multicycle_path -hold 1 -to $cut_outputs
+
+# Isolation enables
+# cut_iso switches the isolation cells in front of domains that keep running, and they
+# capture through them at the next clk edge. It is therefore a single-cycle path
+# against clk, outside the hold exception above. The block drives it within 6.0 ns, and
+# the cells, the wiring and the capturing flop get the rest of the period.
+set iso_out_max 9.6
+set iso_out_min 0.0
+set_output_delay -clock clk -max $iso_out_max [get_ports {cut_iso[*]}]
+set_output_delay -clock clk -min $iso_out_min [get_ports {cut_iso[*]}]
 
 # Memory BIST bus and result chain
 # The bus carries a new operation every cycle and the collars take it one period after the

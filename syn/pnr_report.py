@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-from synth_report import check_crossings, read_sections
+from synth_report import check_crossings, check_domain_ports, read_sections
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
@@ -414,7 +414,7 @@ def summarize(sections, delays, mode, build, expected_macros):
             continue
         report_path(name, path, problems)
 
-    # Check the stream crossings at both corners
+    # Check the stream crossings and the ports of the run of one domain at both corners
     if mode["crossings"]:
         for corner in CORNERS:
             name = f"crossings {corner}"
@@ -422,6 +422,10 @@ def summarize(sections, delays, mode, build, expected_macros):
                 problems.append(f"report section missing: {name}")
                 continue
             check_crossings(sections[name], corner, problems)
+        if "domain_ports" not in sections:
+            problems.append("report section missing: domain_ports")
+        else:
+            check_domain_ports(sections["domain_ports"], CORNERS, problems)
 
     check_ports(sections["ports"], delays, mode["untimed"], problems)
     check_offset_delays(sections["ports"], delays, mode["offset_delays"], problems)

@@ -8,7 +8,7 @@ foreach name {RESULTS_DIR TIMING_DIR SDC_FILE CORNERS SLOW_LIB_FILES FAST_LIB_FI
 }
 set timing_dir $::env(TIMING_DIR)
 file mkdir $timing_dir
-source [file join [file dirname [file normalize [info script]]] crossing_timing.tcl]
+source [file join [file dirname [file normalize [info script]]] timing_sections.tcl]
 foreach name {6_final.odb 6_final.spef} {
   if { ![file exists $::env(RESULTS_DIR)/$name] } {
     puts "pnr_timing: $::env(RESULTS_DIR)/$name is missing"
@@ -151,11 +151,12 @@ foreach {check delay} {setup max hold min} {
   }
 }
 
-# Time the stream crossings where the design has ssn_clk
+# Time the stream crossings and the ports of the run of one domain, which the collar lacks
 if { [llength [get_clocks -quiet ssn_clk]] > 0 } {
   foreach corner $::env(CORNERS) {
     write_crossings $summary $corner
   }
+  write_domain_ports $summary
 }
 
 # Worst paths into the golden RAM macro

@@ -11,6 +11,9 @@ PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
 LISTED_PATHS = 10
 DEFS = Path(__file__).resolve().parent.parent / "rtl" / "include" / "bdf_defs.vh"
 STATUS_BITS = 3
+CLK_PERIOD = 15.625
+DOMAIN_PORTS = ("cut_iso", "cut_domain_test", "rst_domains")
+SINGLE_CYCLE_PORTS = ("cut_iso",)
 
 
 def crossing_widths(defs_path=DEFS):
@@ -112,10 +115,48 @@ def read_constraint_warnings(lines):
     return warnings
 
 
+def check_domain_ports(entries, corners, problems):
+    """Both checks of every port of the run of one domain at every corner, no negative slack,
+    and cut_iso timed as a single-cycle path."""
+    lines = {}
+    for name, value in entries:
+        fields = value.split()
+        if (name not in DOMAIN_PORTS or len(fields) not in (4, 6) or fields[0] not in ("setup", "hold")
+                or fields[1] not in corners or (name, fields[0], fields[1]) in lines):
+            raise ValueError(f"domain_ports: line not understood: {name} {value}")
+        lines[(name, fields[0], fields[1])] = fields[2:]
+    for name in DOMAIN_PORTS:
+        for check in ("setup", "hold"):
+            for corner in corners:
+                where = f"{name} {check} {corner}"
+                fields = lines.get((name, check, corner))
+                if fields is None:
+                    problems.append(f"{where}: missing from the report")
+                    continue
+                ports, timed = int(fields[0]), int(fields[1])
+                if ports == 0:
+                    problems.append(f"{where}: no such port in the netlist")
+                    continue
+                if timed != ports or len(fields) == 2:
+                    problems.append(f"{where}: {ports - timed} of {ports} ports without a timed path")
+                    continue
+                slack, required = float(fields[2]), float(fields[3])
+                print(f"  {where:<28} worst slack {slack:8.3f} ns over {ports} ports")
+                if slack < 0:
+                    problems.append(f"{where}: negative slack {slack:.3f} ns")
+
+                # A multicycle exception would move the required time by a whole period
+                if name in SINGLE_CYCLE_PORTS:
+                    if check == "setup" and required > CLK_PERIOD + 1e-3:
+                        problems.append(f"{where}: required time {required:.3f} ns, more than one cycle")
+                    if check == "hold" and required < -CLK_PERIOD / 2:
+                        problems.append(f"{where}: required time {required:.3f} ns, a cycle early")
+
+
 def summarize(sections, build, expected_macros):
     problems = []
     required = ["cells", "area", "repair"] + [" ".join(name) for name in TIMED]
-    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "end"]
+    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "domain_ports", "end"]
     for name in required:
         if name not in sections:
             problems.append(f"report section missing: {name}")
@@ -184,6 +225,7 @@ def summarize(sections, build, expected_macros):
             print(f"    {path['slack']:8.3f} ns  {path['depth']:>3} cells  {path['startpoint']} -> {path['endpoint']}")
 
     check_crossings(sections["crossings slow"], "slow", problems)
+    check_domain_ports(sections["domain_ports"], ("slow", "fast"), problems)
     return problems
 
 

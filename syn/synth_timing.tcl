@@ -8,7 +8,7 @@ foreach name {RESULTS_DIR TIMING_DIR SDC_FILE CORNERS SLOW_LIB_FILES FAST_LIB_FI
 }
 set timing_dir $::env(TIMING_DIR)
 file mkdir $timing_dir
-source [file join [file dirname [file normalize [info script]]] crossing_timing.tcl]
+source [file join [file dirname [file normalize [info script]]] timing_sections.tcl]
 
 # Read both corners
 define_corners {*}$::env(CORNERS)
@@ -177,6 +177,9 @@ foreach path_end $paths {
 
 # Time the stream crossings
 write_crossings $summary slow
+
+# Time the ports of the run of one domain
+write_domain_ports $summary
 puts $summary "SECTION end"
 close $summary
 

@@ -86,3 +86,60 @@ def test_unreadable_line_fails(entry):
     entries = clean_entries() + [entry]
     with pytest.raises(ValueError, match="line not understood"):
         check(entries)
+
+
+# Worst slack and required time of each port group, as the timing scripts write them
+DOMAIN_LINES = [
+    ("cut_iso", "setup", "5.645 6.025"), ("cut_iso", "hold", "0.157 0.000"),
+    ("cut_domain_test", "setup", "10.750 11.097"), ("cut_domain_test", "hold", "12.277 -12.131"),
+    ("rst_domains", "setup", "10.557 10.938"), ("rst_domains", "hold", "0.157 0.000"),
+]
+
+
+def domain_entries(changes=None):
+    entries = []
+    for name, check, figures in DOMAIN_LINES:
+        for corner in ("slow", "fast"):
+            value = (changes or {}).get((name, check, corner), f"2 2 {figures}")
+            if value is not None:
+                entries.append((name, f"{check} {corner} {value}"))
+    return entries
+
+
+def check_domains(entries):
+    problems = []
+    synth_report.check_domain_ports(entries, ("slow", "fast"), problems)
+    print(f"problems: {problems}")
+    return problems
+
+
+def test_domain_ports_pass():
+    assert check_domains(domain_entries()) == []
+
+
+def test_domain_port_missing_fails():
+    entries = domain_entries({("rst_domains", "hold", "fast"): None,
+                              ("cut_iso", "setup", "slow"): "0 0"})
+    assert check_domains(entries) == ["cut_iso setup slow: no such port in the netlist",
+                                      "rst_domains hold fast: missing from the report"]
+
+
+def test_domain_port_untimed_or_negative_fails():
+    entries = domain_entries({("cut_domain_test", "setup", "fast"): "2 1 10.949 11.097",
+                              ("rst_domains", "setup", "slow"): "2 2 -0.020 10.938"})
+    assert check_domains(entries) == ["cut_domain_test setup fast: 1 of 2 ports without a timed path",
+                                      "rst_domains setup slow: negative slack -0.020 ns"]
+
+
+def test_isolation_under_a_multicycle_exception_fails():
+    entries = domain_entries({("cut_iso", "hold", "fast"): "2 2 15.782 -15.625",
+                              ("cut_iso", "setup", "slow"): "2 2 21.270 21.650"})
+    assert check_domains(entries) == ["cut_iso setup slow: required time 21.650 ns, more than one cycle",
+                                      "cut_iso hold fast: required time -15.625 ns, a cycle early"]
+
+
+@pytest.mark.parametrize("entry", [("cut_iso", "setup typical 2 2 1.0 1.0"), ("cut_clk", "setup slow 2 2 1.0 1.0"),
+                                   ("cut_iso", "setup slow 2 2 1.0"), ("cut_iso", "setup slow 2 2 5.645 6.025")])
+def test_unreadable_domain_line_fails(entry):
+    with pytest.raises(ValueError, match="line not understood"):
+        check_domains(domain_entries() + [entry])
