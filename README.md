@@ -365,10 +365,11 @@ limit and the APB reset rule were added, which add a few gates.
 - The maximum delay on the stream crossings between `clk` and `ssn_clk` has been timed
   on the synthesized small build only, and no layout has been run with it.
 - The small build of this RTL routed whole in 221 minutes (figures above), but the last
-  step of `make pnr`, the port check of `syn/pnr_report.py`, stops with an error on the
+  step of `make pnr`, the port check of `syn/pnr_report.py`, stopped with an error on the
   falling-edge minimum output delay of `ssn_data_out` (`-clock_fall` with a delay of
-  -0.0000), which it does not parse, so `make pnr` fails and the stream and memory BIST
-  port delays of the routed small build are not checked. The reduced large build of
+  -0.0000). The port check now reads every form of delay that `write_sdc` gives, but it
+  has not been run again on a routed database, so the stream and memory BIST port delays
+  of the routed small build are still not checked. The reduced large build of
   this RTL has not finished after two attempts, so it has no routed DRC, slack or port
   figures. Its second attempt placed, built the clock tree and routed globally with no
   overflow and no negative slack in the flow's timing after global routing (setup
