@@ -104,7 +104,7 @@ coverage:
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= large
 SYNTH_DIR = $(abspath $(BUILD_DIR))/syn/$(SYNTH_BUILD)
-SYNTH_MACROS = $(if $(filter large,$(SYNTH_BUILD)),1,0)
+SYNTH_MACROS = $(if $(filter small,$(SYNTH_BUILD)),0,1)
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) BDF_BUILD=$(SYNTH_BUILD)
 

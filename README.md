@@ -271,10 +271,13 @@ limit and the APB reset rule were added, which add a few gates.
   "Untestable" in the `make faults` report means untestable in one capture frame with
   every test point on. In the COP analysis of `make testability`, `tp_ctrl_en[7]` of
   the reference CUT resolves only 37 random-pattern-resistant faults.
-- The large build goes through the layout only at reduced sizes (32 of its 512 chains,
-  4 sessions, 8 seeds and 16 test points of each kind, with the 64-bit ring and MISR,
-  16 channels, 8 domains, 1024-cell chains and the golden RAM macro), because the whole
-  build has over 128,000 cells.
+- The large build goes through the layout only at reduced sizes (16 of its 512 chains,
+  one session, one seed, two test points of each kind and two memories, with the 64-bit
+  ring and MISR, 16 channels, 8 domains, 1024-cell chains, the golden RAM macro,
+  `MBIST_PIPE` 2 and the stream ports), because the whole build has over 128,000 cells.
+  The reduced build synthesizes to 43,610 cells, of them 11,936 buffers that the
+  floorplan removes. No sizes that keep those features bring it under 40,000 with the
+  buffers (40,870 at the smallest), and no layout of it has been run.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. The whole large build is timed against them only before placement
@@ -362,8 +365,9 @@ limit and the APB reset rule were added, which add a few gates.
   reset in an INIT wait of the lead-in is not tested. On the two-die bench the TAP
   monitor does not check `tdo` and `tdo_en`, because it is written for the one-die bench,
   and the memory command bus is not compared with the model.
-- The maximum delay on the stream crossings between `clk` and `ssn_clk` has been timed
-  on the synthesized small build only, and no layout has been run with it.
+- The maximum delay on the stream crossings between `clk` and `ssn_clk` and the
+  constraints of `cut_iso`, `cut_domain_test` and `rst_domains` have been timed on the
+  synthesized small and reduced builds only, and no layout has been run with them.
 - The small build of this RTL routed whole in 221 minutes (figures above), but the last
   step of `make pnr`, the port check of `syn/pnr_report.py`, stopped with an error on the
   falling-edge minimum output delay of `ssn_data_out` (`-clock_fall` with a delay of
