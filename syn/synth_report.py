@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesis and timing summary"""
 
+import re
 import sys
 from pathlib import Path
 
@@ -8,6 +9,57 @@ CLOCKS = ("clk", "tck", "ssn_clk", "cut_clk")
 TIMED = [("setup", clock, "slow") for clock in CLOCKS] + [("hold", clock, "fast") for clock in CLOCKS]
 PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
 LISTED_PATHS = 10
+DEFS = Path(__file__).resolve().parent.parent / "rtl" / "include" / "bdf_defs.vh"
+STATUS_BITS = 3
+CLK_PERIOD = 15.625
+DOMAIN_PORTS = ("cut_iso", "cut_domain_test", "rst_domains")
+SINGLE_CYCLE_PORTS = ("cut_iso",)
+
+
+def crossing_widths(defs_path=DEFS):
+    """Synchronized bits of each stream crossing, from the FIFO depths of the RTL."""
+    text = defs_path.read_text()
+    depths = {}
+    for name in ("SSN_RX_DEPTH_LOG2", "SSN_TX_DEPTH_LOG2"):
+        match = re.search(rf"localparam\s+integer\s+{name}\s*=\s*(\d+)\s*;", text)
+        if not match:
+            raise ValueError(f"{defs_path.name}: {name} not found")
+        depths[name] = int(match.group(1))
+    widths = {}
+    for side, name in (("rx", "SSN_RX_DEPTH_LOG2"), ("tx", "SSN_TX_DEPTH_LOG2")):
+        widths[f"{side}_write_pointer"] = depths[name] + 1
+        widths[f"{side}_read_pointer"] = depths[name] + 1
+        widths[f"{side}_empty_request"] = 1
+        widths[f"{side}_empty_answer"] = 1
+    widths["node_enable"] = 1
+    widths["node_status"] = STATUS_BITS
+    return widths
+
+
+def check_crossings(entries, corner, problems, widths=None):
+    """Every bit of every stream crossing timed against its maximum delay, none negative."""
+    widths = crossing_widths() if widths is None else widths
+    seen = set()
+    for name, value in entries:
+        fields = value.split()
+        if name not in widths or name in seen or len(fields) not in (2, 5):
+            raise ValueError(f"crossings {corner}: line not understood: {name} {value}")
+        seen.add(name)
+        bits, timed = int(fields[0]), int(fields[1])
+        if bits != widths[name]:
+            problems.append(f"crossing {name}: {bits} synchronizer bits found, {widths[name]} expected")
+        if timed != bits or len(fields) == 2:
+            problems.append(f"crossing {name}: {bits - timed} of {bits} bits without a maximum delay "
+                            f"at the {corner} corner")
+            continue
+        slack, earliest, latest = (float(field) for field in fields[2:])
+        print(f"  crossing {name:<17} {corner}  worst slack {slack:8.3f} ns, arrivals "
+              f"{earliest:.3f} to {latest:.3f} ns over {bits} bit{'s' if bits > 1 else ''}")
+        if slack < 0:
+            problems.append(f"crossing {name}: negative slack {slack:.3f} ns at the {corner} corner")
+    for name in widths:
+        if name not in seen:
+            problems.append(f"crossing {name}: missing from the {corner} corner report")
 
 
 def read_sections(lines):
@@ -63,10 +115,48 @@ def read_constraint_warnings(lines):
     return warnings
 
 
+def check_domain_ports(entries, corners, problems):
+    """Both checks of every port of the run of one domain at every corner, no negative slack,
+    and cut_iso timed as a single-cycle path."""
+    lines = {}
+    for name, value in entries:
+        fields = value.split()
+        if (name not in DOMAIN_PORTS or len(fields) not in (4, 6) or fields[0] not in ("setup", "hold")
+                or fields[1] not in corners or (name, fields[0], fields[1]) in lines):
+            raise ValueError(f"domain_ports: line not understood: {name} {value}")
+        lines[(name, fields[0], fields[1])] = fields[2:]
+    for name in DOMAIN_PORTS:
+        for check in ("setup", "hold"):
+            for corner in corners:
+                where = f"{name} {check} {corner}"
+                fields = lines.get((name, check, corner))
+                if fields is None:
+                    problems.append(f"{where}: missing from the report")
+                    continue
+                ports, timed = int(fields[0]), int(fields[1])
+                if ports == 0:
+                    problems.append(f"{where}: no such port in the netlist")
+                    continue
+                if timed != ports or len(fields) == 2:
+                    problems.append(f"{where}: {ports - timed} of {ports} ports without a timed path")
+                    continue
+                slack, required = float(fields[2]), float(fields[3])
+                print(f"  {where:<28} worst slack {slack:8.3f} ns over {ports} ports")
+                if slack < 0:
+                    problems.append(f"{where}: negative slack {slack:.3f} ns")
+
+                # A multicycle exception would move the required time by a whole period
+                if name in SINGLE_CYCLE_PORTS:
+                    if check == "setup" and required > CLK_PERIOD + 1e-3:
+                        problems.append(f"{where}: required time {required:.3f} ns, more than one cycle")
+                    if check == "hold" and required < -CLK_PERIOD / 2:
+                        problems.append(f"{where}: required time {required:.3f} ns, a cycle early")
+
+
 def summarize(sections, build, expected_macros):
     problems = []
     required = ["cells", "area", "repair"] + [" ".join(name) for name in TIMED]
-    required += ["setup_internal clk slow", "setup_paths clk slow", "end"]
+    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "domain_ports", "end"]
     for name in required:
         if name not in sections:
             problems.append(f"report section missing: {name}")
@@ -133,6 +223,9 @@ def summarize(sections, build, expected_macros):
         print(f"  failing setup endpoints at the slow corner (first {LISTED_PATHS}):")
         for path in failing[:LISTED_PATHS]:
             print(f"    {path['slack']:8.3f} ns  {path['depth']:>3} cells  {path['startpoint']} -> {path['endpoint']}")
+
+    check_crossings(sections["crossings slow"], "slow", problems)
+    check_domain_ports(sections["domain_ports"], ("slow", "fast"), problems)
     return problems
 
 
