@@ -4,6 +4,18 @@ import numpy as np
 
 from . import cut_sim
 
+# Domains of the reference CUT's test point enables: chirp, receive and CPU blocks
+REF_TP_CTRL_DOMAIN = [0] * 4 + [1] * 4 + [2] * 8
+REF_TP_OBS_DOMAIN = [0] * 3 + [1] * 4 + [2] * 9
+
+
+def domain_chain_len(chain_lengths, chain_domains, num_domains):
+    """L_d as the longest chain of each domain, 2 for a domain without chains."""
+    lengths = [2] * num_domains
+    for length, domain in zip(chain_lengths, chain_domains):
+        lengths[domain] = max(lengths[domain], int(length))
+    return lengths
+
 
 class SweepCutAdapter:
     """Presents cut_sim.SweepCutModel through the model's capture call.
@@ -17,11 +29,13 @@ class SweepCutAdapter:
         self.x_src = x_src
 
     def model_params(self):
+        domains = [int(v) for v in self.sweep.chain_domains]
         return {"chain_lengths": [int(v) for v in self.sweep.chain_lengths],
-                "chain_domains": [int(v) for v in self.sweep.chain_domains]}
+                "chain_domains": domains, "CHAIN_DOMAIN": domains}
 
-    def capture(self, states, slots, tp_ctrl, tp_obs):
-        return np.asarray(self.sweep.capture(states, slots, tp_ctrl, self.x_src), dtype=np.uint8)
+    def capture(self, states, slots, tp_ctrl, tp_obs, domain=None):
+        return np.asarray(self.sweep.capture(states, slots, tp_ctrl, self.x_src, domain),
+                          dtype=np.uint8)
 
 
 class CutSimAdapter:
@@ -32,11 +46,12 @@ class CutSimAdapter:
         self.x_src = x_src
 
     def model_params(self):
+        domains = [int(v) for v in self.sim.chain_domains]
         return {"chain_lengths": [int(v) for v in self.sim.chain_lengths],
-                "chain_domains": [int(v) for v in self.sim.chain_domains]}
+                "chain_domains": domains, "CHAIN_DOMAIN": domains}
 
-    def capture(self, states, slots, tp_ctrl, tp_obs):
-        result = self.sim.capture(states, slots, tp_ctrl, tp_obs, self.x_src)
+    def capture(self, states, slots, tp_ctrl, tp_obs, domain=None):
+        result = self.sim.capture(states, slots, tp_ctrl, tp_obs, self.x_src, domain)
         return np.asarray(result, dtype=np.uint8)
 
 
@@ -51,7 +66,11 @@ class RefCutAdapter(CutSimAdapter):
         params = super().model_params()
         params.update(NUM_CHAINS=ref_map["num_chains"], MAX_CHAIN_LEN=ref_map["max_chain_len"],
                       NUM_DOMAINS=ref_map["num_domains"], NUM_TP_CTRL=ref_map["num_tp_ctrl"],
-                      NUM_TP_OBS=ref_map["num_tp_obs"])
+                      NUM_TP_OBS=ref_map["num_tp_obs"], TP_CTRL_DOMAIN=REF_TP_CTRL_DOMAIN,
+                      TP_OBS_DOMAIN=REF_TP_OBS_DOMAIN,
+                      DOMAIN_CHAIN_LEN=domain_chain_len(ref_map["chain_lengths"],
+                                                        ref_map["chain_domains"],
+                                                        ref_map["num_domains"]))
         return params
 
     def x_chains(self):

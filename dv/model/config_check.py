@@ -1,6 +1,7 @@
 # Configuration check at START
 
 from . import timeline
+from .build_params import domain_tables
 from .regs import (DIV_VALUES, MEM_MODE_LOAD, MODE_BIST, MODE_MEMORY, MODE_RERUN, MODE_TOPUP,
                    Session, StreamConfig, as_globals, as_session)
 
@@ -30,6 +31,10 @@ STREAM_FIELD = 21
 STREAM_RX_OFF = 22
 STREAM_TX_OFF = 23
 STREAM_BANDWIDTH = 24
+SCOPE_DOMAIN = 25
+SCOPE_MODE = 26
+SCOPE_SET = 27
+SCOPE_TEST_POINT = 28
 
 RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP, MODE_RERUN, MODE_MEMORY)
 MEM_ALGORITHMS = 3
@@ -70,6 +75,21 @@ def rerun_patterns(target, interval):
         return 0, t.patterns
     first = interval * t.checkpoint
     return first, min(first + t.checkpoint, t.patterns)
+
+
+def check_scope_session(session, params, domain):
+    """Codes 26 to 28 of one session of a run of one domain, in their order."""
+    s = as_session(session)
+    if s.mode != MODE_BIST:
+        return SCOPE_MODE
+    if s.domains != 1 << domain:
+        return SCOPE_SET
+    tables = domain_tables(params)
+    for kind, enables, count in (("TP_CTRL_DOMAIN", s.tp_ctrl, params["NUM_TP_CTRL"]),
+                                 ("TP_OBS_DOMAIN", s.tp_obs, params["NUM_TP_OBS"])):
+        if any((enables >> i) & 1 and tables[kind][i] != domain for i in range(count)):
+            return SCOPE_TEST_POINT
+    return OK
 
 
 def check_session(session, params, modes=RUNNABLE_MODES, sessions=()):
@@ -210,6 +230,8 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
         return SE_PRE_ZERO, 0
     if g.se_post == 0:
         return SE_POST_ZERO, 0
+    if g.one_domain and g.domain >= params["NUM_DOMAINS"]:
+        return SCOPE_DOMAIN, 0
     if stream is not None:
         code = check_stream_globals(g, stream, params)
         if code != OK:
@@ -219,7 +241,11 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
     if len(sessions) < g.sessions:
         raise ValueError(f"the run names {g.sessions} sessions, {len(sessions)} given")
     for index in range(g.sessions):
-        code = check_session(sessions[index], params, modes, sessions)
+        code = OK
+        if g.one_domain:
+            code = check_scope_session(sessions[index], params, g.domain)
+        if code == OK:
+            code = check_session(sessions[index], params, modes, sessions)
         if code == OK and stream is not None:
             code = check_stream_session(g, sessions, index, stream, params)
         if code != OK:
@@ -228,7 +254,7 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
 
 
 def check_cycles(run, sessions):
-    """Most cycles that the check of a run may take."""
+    """Most cycles that the check of a run may take, in either scope."""
     g = as_globals(run)
     count = min(g.sessions, len(sessions))
     reruns = sum(1 for s in sessions[:count] if as_session(s).mode == MODE_RERUN)

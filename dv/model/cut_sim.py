@@ -94,12 +94,14 @@ class SweepCutModel:
         self.fault_cell = fault_cell if fault_cell >= 0 else None
         self.fault_value = fault_value & 1
 
-    def capture(self, load_state, pulse_schedule, tp_ctrl_en=0, x_src=None):
+    def capture(self, load_state, pulse_schedule, tp_ctrl_en=0, x_src=None, domain=None):
         """Apply the pulse schedule to load_state [patterns, cells].
 
         tp_ctrl_en is a bit mask. x_src is None for X, an int for one value
         in every pattern, or an int array with one value per pattern.
-        Returns the captured state with values 0, 1 and 2 (X).
+        domain is None in a whole-chip run. In a run of one domain it names
+        the isolated domain, and a neighbour value that crosses into or out
+        of it reads 0. Returns the captured state with values 0, 1 and 2 (X).
         """
         value, known = to_planes(load_state)
         patterns = value.shape[0]
@@ -119,11 +121,20 @@ class SweepCutModel:
             x_value = (np.broadcast_to(np.asarray(x_src), (patterns,)) & 1).astype(bool)
             x_known = np.ones(patterns, dtype=bool)
 
+        # Clamp the values that cross the isolated domain's boundary
+        crossing = self.cell_domain != self.cell_domain[self.neighbour]
+        if domain is not None:
+            crossing &= (self.cell_domain == domain) | (self.cell_domain[self.neighbour] == domain)
+        else:
+            crossing[:] = False
+
         for slot in pulse_schedule:
             domains = _slot_domains(slot)
             update = np.isin(self.cell_domain, domains)
-            d_value = value ^ value[:, self.neighbour] ^ tp_bits
-            d_known = known & known[:, self.neighbour]
+            neighbour_value = np.where(crossing, False, value[:, self.neighbour])
+            neighbour_known = np.where(crossing, True, known[:, self.neighbour])
+            d_value = value ^ neighbour_value ^ tp_bits
+            d_known = known & neighbour_known
             if self.x_index is not None:
                 d_value[:, self.x_index] ^= x_value
                 d_known[:, self.x_index] &= x_known
@@ -343,12 +354,25 @@ class CutSim:
                 planes[row, 0] = 0xFF
         return planes
 
-    def _port_inputs(self, se, tp_ctrl_en, tp_obs_en, x_src):
+    def has_isolation(self):
+        return any(name.partition("[")[0] == "iso" for name in self.pi_names)
+
+    def _port_inputs(self, se, tp_ctrl_en, tp_obs_en, x_src, domain=None):
+        """Capture values of the ports. In a run of one domain only that domain is in test
+        and isolated, and every functional reset is released."""
+        if domain is not None and not self.has_isolation():
+            raise ValueError("the netlist has no iso port, so it cannot run one domain alone")
         inputs = {"test_mode": ONE, "func_rst_n": X}
         for name in self.pi_names:
             base, _, rest = name.partition("[")
             bit = int(rest[:-1]) if rest else 0
-            if base == "se":
+            if base == "domain_test":
+                inputs[name] = ONE if domain is None or bit == domain else ZERO
+            elif base == "iso":
+                inputs[name] = ONE if domain is not None and bit == domain else ZERO
+            elif base == "func_rst_n":
+                inputs[name] = X if domain is None else ONE
+            elif base == "se":
                 inputs[name] = se
             elif base == "tp_ctrl_en":
                 inputs[name] = (int(tp_ctrl_en) >> bit) & 1
@@ -366,19 +390,23 @@ class CutSim:
         self.kernel(sim.ops, sim.c_locs, sim.c, -1, sim._full_mask, 2, sim.tmp_idx, sim.tmp2_idx)
         return sim.c[sim.ppo_c_locs].copy()
 
-    def capture(self, load_state, pulse_schedule, tp_ctrl_en=0, tp_obs_en=0, x_src=None):
-        """Capture responses for load_state [patterns, cells] of 0/1.
+    def capture(self, load_state, pulse_schedule, tp_ctrl_en=0, tp_obs_en=0, x_src=None,
+                domain=None):
+        """Capture responses for load_state [patterns, cells] of 0, 1 and X.
 
         pulse_schedule is a list of slots, each a set of domains pulsed
         together from the state before the slot. Scan enable is low, test
         mode high, the functional reset X and x_src X unless a value is
-        given. Returns [patterns, cells] with 0, 1 and 2 for X.
+        given. With domain set, only that domain is in test mode and
+        isolated, and every functional reset is high. Returns [patterns,
+        cells] with 0, 1 and 2 for X.
         """
         value, known = to_planes(load_state)
         patterns = value.shape[0]
         if value.shape[1] != self.num_cells:
             raise ValueError(f"expected {self.num_cells} cells, got {value.shape[1]}")
-        pi_planes = self._input_planes(self._port_inputs(ZERO, tp_ctrl_en, tp_obs_en, x_src))
+        pi_planes = self._input_planes(
+            self._port_inputs(ZERO, tp_ctrl_en, tp_obs_en, x_src, domain))
         slots = [np.isin(self.cell_domain[self.flop_cell], _slot_domains(s))
                  for s in pulse_schedule]
         result = np.empty((patterns, self.num_cells), dtype=np.uint8)

@@ -3,9 +3,11 @@
 from dataclasses import dataclass, field
 from typing import List, Optional
 
+import copy
+
 import numpy as np
 
-from . import compactor, config_check, regs, ring, timeline
+from . import build_params, compactor, config_check, regs, ring, timeline
 from .regs import ResultRecord, as_globals, as_session
 
 X = 2
@@ -111,6 +113,8 @@ class RunResult:
     sessions: List[SessionResult] = field(default_factory=list)
     entered_test_mode: bool = False
     windows: Optional[List[List[int]]] = None
+    scope: int = regs.SCOPE_CHIP
+    domain: int = 0
 
     @property
     def error_info(self):
@@ -168,6 +172,21 @@ class LbistModel:
         self.offsets = np.concatenate([[0], np.cumsum(lengths)[:-1]]).astype(np.int64)
         self.num_cells = int(lengths.sum())
 
+        # Domain tables of the run of one domain
+        error = build_params.domain_table_error(p)
+        if error:
+            raise IllegalConfiguration(error)
+        self.tables = build_params.domain_tables(p)
+        self.chain_domain_table = np.asarray(self.tables["CHAIN_DOMAIN"], dtype=np.int64)
+        for domain, limit in enumerate(self.tables["DOMAIN_CHAIN_LEN"]):
+            longest = lengths[self.chain_domain_table == domain].max(initial=0)
+            if longest > limit:
+                raise IllegalConfiguration(
+                    f"domain {domain} has a chain of {longest} cells, DOMAIN_CHAIN_LEN is {limit}")
+        self.scope_domain = None
+        self.outside = np.zeros(self.num_chains, dtype=bool)
+        self._views = {}
+
         # Datapath blocks
         self.ring_poly = ring.poly_mask(self.prpg_width)
         self.misr_poly = ring.poly_mask(self.misr_width)
@@ -180,8 +199,11 @@ class LbistModel:
         chain_of_cell = np.repeat(np.arange(C), self.chain_lengths)
         position = np.arange(self.num_cells) - self.offsets[chain_of_cell]
 
-        # Cell i of a chain holds slice L - 1 - i
-        self.load_gather = ((L - 1 - position) * C + chain_of_cell).astype(np.int64)
+        # Cell i of a chain holds slice L - 1 - i. Chains outside the domain under test
+        # can be longer than L and never shift, so their cells read slice 0 until
+        # loaded_states overwrites them.
+        self.load_gather = (np.maximum(L - 1 - position, 0) * C + chain_of_cell).astype(np.int64)
+        self.outside_cells = self.outside[chain_of_cell]
 
         # Unload slice t is cell l - 1 - t, then load slice t - l of the next pattern
         t = np.arange(L)[:, np.newaxis]
@@ -191,7 +213,10 @@ class LbistModel:
         from_load = self.num_cells + (t - lengths) * C + chains
         self.unload_gather = np.where(t < lengths, from_cell, from_load).astype(np.int64)
         self.unload_cell = np.where(t < lengths, from_cell, -1)
-        self._build_raw_maps()
+
+        # A run of one domain refuses re-run sessions, so its view keeps no raw maps
+        if self.scope_domain is None:
+            self._build_raw_maps()
 
     def _build_raw_maps(self):
         """Source of every bit of each group's raw stream: a cell, a hop zero or chan_in."""
@@ -301,14 +326,49 @@ class LbistModel:
         return slices, ring_states
 
     def loaded_states(self, slices):
-        """Cell state after each load, [loads, cells], chain-major and head first."""
+        """Cell state after each load, [loads, cells], chain-major and head first. In a run
+        of one domain the cells of every other domain hold functional state, given as X."""
         flat = slices.reshape(slices.shape[0], -1)
-        return flat[:, self.load_gather]
+        states = flat[:, self.load_gather]
+        if self.scope_domain is not None:
+            states[:, self.outside_cells] = X
+        return states
+
+    # Run of one domain
+
+    def domain_length(self, domain):
+        """L_d, the shift periods of each load in a run of domain d."""
+        return self.tables["DOMAIN_CHAIN_LEN"][domain]
+
+    def domain_view(self, domain):
+        """The model as a run of one domain sees it: L = L_D and every chain outside D
+        masked in every unload."""
+        if self.scope_domain is not None:
+            raise ValueError("a domain view has no views of its own")
+        if not 0 <= domain < self.params["NUM_DOMAINS"]:
+            raise ValueError(f"domain {domain} is not below NUM_DOMAINS")
+        if domain not in self._views:
+            view = copy.copy(self)
+            view._views = {}
+            view.scope_domain = domain
+            view.length = self.domain_length(domain)
+            view.outside = self.chain_domain_table != domain
+            view._build_maps()
+            self._views[domain] = view
+        return self._views[domain]
+
+    def for_run(self, run):
+        """The model that a run executes on: the domain view in a run of one domain."""
+        run = as_globals(run)
+        return self.domain_view(run.domain) if run.one_domain else self
 
     # Capture and unload
 
     def _capture(self, cut, states, slots, s):
-        captured = cut.capture(states, slots, s.tp_ctrl, s.tp_obs)
+        if self.scope_domain is None:
+            captured = cut.capture(states, slots, s.tp_ctrl, s.tp_obs)
+        else:
+            captured = cut.capture(states, slots, s.tp_ctrl, s.tp_obs, domain=self.scope_domain)
         captured = np.asarray(captured)
         if captured.shape != states.shape:
             raise ValueError(f"CUT returned shape {captured.shape}, expected {states.shape}")
@@ -320,7 +380,10 @@ class LbistModel:
         """Unload slices of loads 1 and up, [loads - 1, L, chains], before masking."""
         count = captured.shape[0]
         rows = np.concatenate([captured, slices[1:count + 1].reshape(count, -1)], axis=1)
-        return rows[:, self.unload_gather]
+        unload = rows[:, self.unload_gather]
+        if self.scope_domain is not None:
+            unload[:, :, self.outside] = X
+        return unload
 
     def mask_seeds(self, run, session, loads):
         """Mask LFSR seed of the unload in each load, zero for load 0 in top-up sessions."""
@@ -352,6 +415,7 @@ class LbistModel:
         run, s = as_globals(run), as_session(session)
         L, C = self.length, self.num_chains
         static = np.array([(run.static_mask >> c) & 1 for c in range(C)], dtype=bool)
+        static |= self.outside
         count = len(seeds)
         if not s.dynamic_masking:
             return np.broadcast_to(static, (count, L, C))
@@ -541,6 +605,10 @@ class LbistModel:
         last_load is the first bus cycle, counted from the session's first operation, that
         carries no operation (-1 and 0 for none at all). prior is the RunResult of an
         earlier run whose records survive a failed check. With compare False the goldens are not read and no interval fails.
+
+        A Globals record with scope 1 makes this a run of its domain D. Each load then
+        shifts L_D slices, the CUT captures with D isolated, and every chain outside D
+        is masked in every unload.
         """
         run = as_globals(run)
         sessions = [as_session(s) for s in sessions]
@@ -558,6 +626,13 @@ class LbistModel:
         # Sessions in order, records and memory results cleared by the passing check
         result.records = [ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
         result.entered_test_mode = True
+        if run.one_domain:
+            result.scope, result.domain = regs.SCOPE_DOMAIN, run.domain
+            return self.domain_view(run.domain)._run_sessions(run, sessions, cut, abort,
+                                                             keep_trace, compare, result)
+        return self._run_sessions(run, sessions, cut, abort, keep_trace, compare, result)
+
+    def _run_sessions(self, run, sessions, cut, abort, keep_trace, compare, result):
         if self.mbist is not None:
             self.mbist.start()
         for index in range(run.sessions):
@@ -623,9 +698,10 @@ class LbistModel:
         code, index = config_check.check(run, sessions, self.params, self.modes)
         if code:
             raise ValueError(f"configuration check fails with code {code} in session {index}")
+        model = self.for_run(run)
         return [[] if sessions[i].mode in (regs.MODE_RERUN, regs.MODE_MEMORY) else
-                self.simulate_session(i, run, sessions[i], cut, compare=False,
-                                      keep_trace=False).signatures
+                model.simulate_session(i, run, sessions[i], cut, compare=False,
+                                       keep_trace=False).signatures
                 for i in range(run.sessions)]
 
     def goldens_for(self, run, sessions, cut):

@@ -104,6 +104,17 @@ STATUS_BUSY = 1 << 0
 STATUS_TEST_MODE = 1 << 1
 STATUS_FROM_TAP = 1 << 2
 STATUS_RST_REQ = 1 << 3
+STATUS_SCOPE = 1 << 12
+STATUS_DOMAIN_LSB = 13
+
+# RUN_CFG fields
+RUN_SESSIONS_MASK = 0xF
+RUN_SCOPE = 1 << 8
+RUN_DOMAIN_LSB = 12
+RUN_DOMAIN_MASK = 0x7 << RUN_DOMAIN_LSB
+
+SCOPE_CHIP = 0
+SCOPE_DOMAIN = 1
 
 SEQ_STATES = {
     0: "idle", 1: "check", 2: "enter", 3: "setup", 4: "run",
@@ -253,7 +264,7 @@ def lookup(address, params):
         PARAM2: Register("PARAM2", RO, params_words[PARAM2], 0),
         PARAM3: Register("PARAM3", RO, params_words[PARAM3], 0),
         CTRL: Register("CTRL", WO, 0, 0),
-        RUN_CFG: Register("RUN_CFG", RW, 0, bits(4)),
+        RUN_CFG: Register("RUN_CFG", RW, 0, RUN_SESSIONS_MASK | RUN_SCOPE | RUN_DOMAIN_MASK),
         STATUS: Register("STATUS", RO, 0, 0),
         STICKY: Register("STICKY", RW1C, 0, STICKY_MASK),
         IRQ_EN: Register("IRQ_EN", RW, 0, bits(STICKY_WIDTH)),
@@ -346,6 +357,21 @@ STREAM_REGISTERS = {
     STREAM_RX_COUNT: Register("STREAM_RX_COUNT", RO, 0, 0),
     STREAM_TX_COUNT: Register("STREAM_TX_COUNT", RO, 0, 0),
 }
+
+
+def status_scope_bits(run=None):
+    """STATUS bits 15:12 of a run in progress, zero while idle or in a whole-chip run."""
+    if run is None:
+        return 0
+    run = as_globals(run)
+    if not run.one_domain:
+        return 0
+    return STATUS_SCOPE | (run.domain & 7) << STATUS_DOMAIN_LSB
+
+
+def status_test_mode(domain_test):
+    """STATUS bit 1 from the cut_domain_test bits."""
+    return STATUS_TEST_MODE if domain_test else 0
 
 
 def in_golden_window(address):
@@ -468,10 +494,20 @@ class Globals:
     seeds: List[int] = field(default_factory=list)
     static_mask: int = 0
     goldens: List[Optional[int]] = field(default_factory=list)
+    scope: int = SCOPE_CHIP
+    domain: int = 0
 
     @property
     def div(self):
         return DIV_VALUES.get(self.div_sel)
+
+    @property
+    def one_domain(self):
+        return bool(self.scope & 1)
+
+    def run_cfg(self):
+        return (self.sessions & RUN_SESSIONS_MASK) | (self.scope & 1) << 8 \
+            | (self.domain & 7) << RUN_DOMAIN_LSB
 
     def shift_cfg(self):
         return (self.div_sel & 3) | (self.se_pre & 0xF) << 4 | (self.se_post & 0xF) << 8
@@ -513,7 +549,7 @@ def global_writes(run, params):
     """(address, data) pairs for the global fields, seeds, static mask and goldens."""
     run = as_globals(run)
     writes = [
-        (RUN_CFG, run.sessions & 0xF),
+        (RUN_CFG, run.run_cfg()),
         (SHIFT_CFG, run.shift_cfg()),
         (TIMEOUT, run.timeout & bits(24)),
         (IRQ_EN, run.irq_en & bits(STICKY_WIDTH)),

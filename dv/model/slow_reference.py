@@ -73,18 +73,26 @@ def inject(state, word, num_channels):
     return result
 
 
-def session(params, chain_lengths, run, sess, cut, masks=None):
+def session(params, chain_lengths, run, sess, cut, masks=None, domain=None):
     """Shift, capture and sign one BIST or top-up session cell by cell.
 
     Returns load slices [loads][L][chains], loaded states [loads][cells], unload
     slices [loads][L][chains] (load 0 left as None) and the interval signatures.
     When masks is a list, the masked chains of every unload slice are appended to it,
     [L][chains] of 0/1 per load, None for load 0.
+
+    With domain set the session is part of a run of that domain. params must then
+    give CHAIN_DOMAIN and DOMAIN_CHAIN_LEN as lists. Only the domain's chains shift,
+    L_D times per load, and every other chain holds X and is masked.
     """
     W = params["PRPG_WIDTH"]
     M = params["MISR_WIDTH"]
     L = params["MAX_CHAIN_LEN"]
     C = params["NUM_CHAINS"]
+    idle = [False] * C
+    if domain is not None:
+        L = params["DOMAIN_CHAIN_LEN"][domain]
+        idle = [params["CHAIN_DOMAIN"][c] != domain for c in range(C)]
     N = sess.patterns
     coefficients = bits_of(ring.poly_mask(W), W)
     taps = [bits_of(tap, W) for tap in ring.ps_taps(W, C)]
@@ -98,7 +106,7 @@ def session(params, chain_lengths, run, sess, cut, masks=None):
         slots.append({d for d in sess.domain_list()
                       if sess.pulse_start[d] <= k < sess.pulse_start[d] + sess.pulse_count[d]})
 
-    chains = [[0] * length for length in chain_lengths]
+    chains = [[X if idle[c] else 0] * length for c, length in enumerate(chain_lengths)]
     previous = [0] * C
     load_slices, loaded, unloads, signatures = [], [], [], []
     misr = galois.Poly.Zero(GF2)
@@ -137,7 +145,7 @@ def session(params, chain_lengths, run, sess, cut, masks=None):
             for c in range(C):
                 select = sum(a & b for a, b in zip(taps[c], mask_state)) & 1
                 dynamic = sess.dynamic_masking and enable and select
-                row.append(int(bool((run.static_mask >> c) & 1 or dynamic)))
+                row.append(int(bool((run.static_mask >> c) & 1 or dynamic or idle[c])))
             masked.append(row)
             mask_state = step_bits(mask_state, coefficients)
             current = []
@@ -154,6 +162,8 @@ def session(params, chain_lengths, run, sess, cut, masks=None):
             else:
                 toggle = step_bits(toggle, coefficients)
             for c, chain in enumerate(chains):
+                if idle[c]:
+                    continue
                 chain.insert(0, current[c])
                 chain.pop()
         load_slices.append(slices)
@@ -188,11 +198,15 @@ def session(params, chain_lengths, run, sess, cut, masks=None):
         # Capture the pattern just loaded
         if j < N:
             state_row = np.array([loaded[-1]], dtype=np.uint8)
-            captured = np.asarray(cut.capture(state_row, slots, sess.tp_ctrl, sess.tp_obs))[0]
+            if domain is None:
+                captured = cut.capture(state_row, slots, sess.tp_ctrl, sess.tp_obs)
+            else:
+                captured = cut.capture(state_row, slots, sess.tp_ctrl, sess.tp_obs, domain=domain)
+            captured = np.asarray(captured)[0]
             position = 0
-            for chain in chains:
+            for c, chain in enumerate(chains):
                 for i in range(len(chain)):
-                    chain[i] = int(captured[position])
+                    chain[i] = X if idle[c] else int(captured[position])
                     position += 1
     return load_slices, loaded, unloads, signatures
 

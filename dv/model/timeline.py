@@ -3,6 +3,9 @@
 from dataclasses import dataclass
 from typing import Dict, List, Tuple
 
+from typing import Optional
+
+from .build_params import domain_tables
 from .regs import DIV_VALUES, MODE_TOPUP, as_globals, as_session
 
 TAIL_MIN = 4
@@ -56,6 +59,7 @@ class LoadTimeline:
     num_domains: int
     topup: bool = False
     init: int = 0
+    scope_domain: Optional[int] = None
 
     @classmethod
     def for_session(cls, run, session, params):
@@ -64,10 +68,11 @@ class LoadTimeline:
         topup = s.mode == MODE_TOPUP
         div = DIV_VALUES[g.div_sel]
         return cls(
-            length=params["MAX_CHAIN_LEN"], div=div, se_pre=g.se_pre,
+            length=run_length(g, params), div=div, se_pre=g.se_pre,
             se_post=g.se_post, domains=tuple(s.domain_list()), pulse_start=tuple(s.pulse_start),
             pulse_count=tuple(s.pulse_count), num_domains=params["NUM_DOMAINS"], topup=topup,
             init=init_eff(s.init, params["PRPG_WIDTH"], params["NUM_CHANNELS"], div) if topup else 0,
+            scope_domain=g.domain if g.one_domain else None,
         )
 
     @property
@@ -156,8 +161,15 @@ class LoadTimeline:
 
     # Per-domain pulses
 
+    def free_running(self, domain):
+        """In a run of one domain every other domain's cut_clk follows clk throughout."""
+        return self.scope_domain is not None and domain != self.scope_domain
+
     def clock_edges(self, domain, capture=True):
-        """Edges of cut_clk pulses of one domain during the load and its window."""
+        """Edges of cut_clk pulses of one domain during the load and its window. A
+        free-running domain pulses at every edge from P(0) up to the next load."""
+        if self.free_running(domain):
+            return list(range(self.next_load()))
         edges = self.shift_pulses()
         if capture:
             edges += self.capture_pulses(domain)
@@ -184,6 +196,73 @@ class LoadTimeline:
             result["topup_init"] = self.topup_init_edges()
             result["topup_mask_seed"] = self.topup_mask_seed()
         return result
+
+
+def run_length(run, params):
+    """Shift periods of each load: L_D in a run of domain D, MAX_CHAIN_LEN otherwise."""
+    g = as_globals(run)
+    if g.one_domain:
+        return domain_tables(params)["DOMAIN_CHAIN_LEN"][g.domain]
+    return params["MAX_CHAIN_LEN"]
+
+
+def run_period(run, session, params):
+    """Pattern period of a session in its run, L * DIV + WN with L from run_length."""
+    return LoadTimeline.for_session(run, session, params).period
+
+
+# Entry and exit of a run of one domain
+
+SETTLE_CYCLES = 2
+RELEASE_CYCLES = 2
+
+
+def domain_entry_edges(close_edge):
+    """Entry steps of a run of one domain. close_edge is E, the edge at which a whole-chip
+    run would close its clock gates after the check."""
+    e = close_edge
+    return {"isolate": e, "close": e + SETTLE_CYCLES, "test_mode": e + SETTLE_CYCLES + 1,
+            "scan_on": e + SETTLE_CYCLES + 2}
+
+
+def synchronized_edge(port_edge):
+    """First edge at which the block acts on an rst_ack change, for the change that the
+    edge port_edge samples first at the port (two synchronizer flops)."""
+    return port_edge + 2
+
+
+def domain_exit_edges(stop_edge, ack_high_edge, ack_low_edge=None):
+    """Exit steps of a run of one domain.
+
+    stop_edge is X. ack_high_edge and ack_low_edge are the first edges that sample rst_ack
+    high and then low again at the port. The idle edge is None when ack_low_edge is.
+    """
+    x = stop_edge
+    y = synchronized_edge(ack_high_edge)
+    if y <= x + 1:
+        raise ValueError(f"rst_ack is seen at edge {y}, before rst_req rises at {x + 1}")
+    edges = {"stop": x, "request": x + 1, "release": y, "unisolate": y + RELEASE_CYCLES,
+             "end_request": y + RELEASE_CYCLES + 1, "idle": None}
+    if ack_low_edge is not None:
+        idle = synchronized_edge(ack_low_edge)
+        if idle <= edges["end_request"]:
+            raise ValueError(f"rst_ack is seen low at edge {idle}, before rst_req falls")
+        edges["idle"] = idle
+    return edges
+
+
+def handshake_retry_edges(retry_edge, ack_low_edge=None):
+    """rst_req edges of a retry taken by the register file at edge K.
+
+    ack_low_edge is the first edge that samples rst_ack low at the port after it was
+    last high, None when it never rose. rst_req falls at K + 1 and rises at the first
+    edge after K + 1 at which the synchronized rst_ack is low.
+    """
+    k = retry_edge
+    low = k + 2
+    if ack_low_edge is not None:
+        low = max(low, synchronized_edge(ack_low_edge))
+    return {"request_low": k + 1, "request_high": low}
 
 
 def session_clock_edges(timeline, patterns, domain, last_load=None, last_window=False):
