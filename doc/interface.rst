@@ -2727,6 +2727,9 @@ configuration check. In a run of ``D`` the entry is:
      - ``cut_se[D]`` high, session 0's lead-in follows
 
 ``D`` therefore runs two mission cycles on isolated inputs before its clock stops.
+In a stream run ``E`` is ``T0`` of Stream run timing, and every step from the close on
+comes two edges later than in a whole-chip stream run, so the lead-in of session 0
+starts at ``E`` + 9.
 After the last session's tail, or after an abort or timeout takes effect, the exit is:
 
 .. list-table::

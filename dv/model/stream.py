@@ -265,6 +265,10 @@ class StreamRunTimeline:
         edges = []
         length = self.params["MAX_CHAIN_LEN"]
         previous_end = self.entry()
+
+        # A run of one domain isolates it two edges before its gate closes
+        if self.run.one_domain:
+            previous_end += timeline.SETTLE_CYCLES
         for index in range(self.run.sessions):
             session = self.sessions[index]
             if session.mode == MODE_MEMORY:
@@ -288,7 +292,7 @@ class StreamRunTimeline:
                     + session_timeline.raw_pulse(session_timeline.raw_length - 1)
             else:
                 last = first_pulse + session.patterns * session_timeline.period \
-                    + session_timeline.shift_pulse(length - 1)
+                    + session_timeline.shift_pulse(session_timeline.length - 1)
             previous_end = last + STREAM_RUN_TIMING["end"](session_timeline.div)
             edges.append(SessionEdges(lead_in, first_pulse, last, previous_end, fast_forward))
         return edges

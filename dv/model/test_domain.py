@@ -5,7 +5,7 @@ import re
 import numpy as np
 import pytest
 
-from dv.model import compactor, config_check, cut_sim, regs, slow_reference, timeline
+from dv.model import compactor, config_check, cut_sim, regs, slow_reference, stream, timeline
 from dv.model.adapters import CutSimAdapter, RefCutAdapter, SweepCutAdapter
 from dv.model.build_params import REFERENCE, SMALL_BUILD, SMALL_MEMORIES, domain_tables
 from dv.model.lbist_model import X, IllegalConfiguration, LbistModel, XInMisrError
@@ -128,9 +128,9 @@ def test_domain_code_after_global_codes():
     assert check(one_domain(2, sessions=1, se_post=0), good) == (config_check.SE_POST_ZERO, 0)
 
     # Code 25 comes before the stream globals and before every session code
-    stream = StreamConfig(source=1, node_enable=1, receive=1, overrun=1)
-    assert check(one_domain(2, sessions=1), good, stream=stream) == (config_check.SCOPE_DOMAIN, 0)
-    assert check(one_domain(0, sessions=1), good, stream=stream) == (config_check.STREAM_TIMEOUT, 0)
+    config = StreamConfig(source=1, node_enable=1, receive=1, overrun=1)
+    assert check(one_domain(2, sessions=1), good, stream=config) == (config_check.SCOPE_DOMAIN, 0)
+    assert check(one_domain(0, sessions=1), good, stream=config) == (config_check.STREAM_TIMEOUT, 0)
     assert check(one_domain(2, sessions=1), [Session(mode=1)]) == (config_check.SCOPE_DOMAIN, 0)
     progress("code 25 follows code 4 and precedes codes 19 to 21 and every session code")
 
@@ -178,12 +178,12 @@ def test_session_codes_in_order():
 
 
 def test_stream_changes_no_scope_rule():
-    stream = StreamConfig(source=1, node_enable=1, receive=1, transmit=1)
+    config = StreamConfig(source=1, node_enable=1, receive=1, transmit=1)
     run = one_domain(0, sessions=2, timeout=10)
-    assert check(run, [bist(0), bist(0)], stream=stream) == (0, 0)
+    assert check(run, [bist(0), bist(0)], stream=config) == (0, 0)
     topup = Session(mode=regs.MODE_TOPUP, domains=1, patterns=4)
-    assert check(run, [bist(0), topup], stream=stream) == (config_check.SCOPE_MODE, 1)
-    assert check(run, [bist(0), bist(1)], stream=stream) == (config_check.SCOPE_SET, 1)
+    assert check(run, [bist(0), topup], stream=config) == (config_check.SCOPE_MODE, 1)
+    assert check(run, [bist(0), bist(1)], stream=config) == (config_check.SCOPE_SET, 1)
     progress("stream mode keeps codes 26 to 28")
 
 
@@ -498,3 +498,18 @@ def test_abort_in_a_run_of_one_domain():
     assert aborted.records[1] == regs.ResultRecord()
     assert aborted.scope == 1 and aborted.domain == 2
     progress("abort after load 3: one interval compared, session 1 not run")
+
+
+def test_stream_timeline_of_a_run_of_one_domain():
+    params = build(SMALL_BUILD, NUM_DOMAINS=3, DOMAIN_CHAIN_LEN=[256, 40, 7])
+    config = StreamConfig(source=1, node_enable=1, receive=1)
+    session = bist(1, patterns=3)
+    whole = stream.StreamRunTimeline(Globals(sessions=1), [session], params, config)
+    domain = stream.StreamRunTimeline(one_domain(1, sessions=1), [session], params, config)
+    t0 = whole.entry()
+    assert whole.session_edges()[0].lead_in == t0 + 7
+    edges = domain.session_edges()[0]
+    assert edges.lead_in == t0 + 9
+    period = 40 * 2 + 1 + 1 + 1
+    assert edges.last_pulse == edges.first_pulse + 3 * period + 39 * 2
+    progress(f"stream run of domain 1: lead-in at T0 + 9, last pulse {edges.last_pulse}")
