@@ -230,6 +230,9 @@ def test_period_of_a_run_of_one_domain(div_sel):
             assert load.free_running(other)
             assert load.capture_pulses(other) == [] and load.se_fall(other) is None
             assert load.clock_edges(other) == list(range(load.period))
+    own = timeline.session_clock_edges(load, 2, 2)
+    assert len(own) == 3 * length + 2 * 3
+    assert timeline.session_clock_edges(load, 2, 0) == list(range(own[-1] + 1))
     whole = timeline.LoadTimeline.for_session(Globals(div_sel=div_sel), bist(1), params)
     assert whole.length == 256 and not whole.free_running(0)
     progress(f"DIV {div}: period L_D * DIV + WN for L_D of 256, 40 and 7")

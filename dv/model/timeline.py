@@ -270,8 +270,13 @@ def session_clock_edges(timeline, patterns, domain, last_load=None, last_window=
 
     Loads 0 to N shift, and the windows after loads 0 to N - 1 capture. With last_load
     set, the session stops after that load as an abort leaves it, and last_window says
-    whether the abort came during the window after it, which then runs in full.
+    whether the abort came during the window after it, which then runs in full. In a
+    run of one domain every other domain pulses at each edge up to the last pulse of D.
     """
+    if timeline.free_running(domain):
+        own = session_clock_edges(timeline, patterns, timeline.scope_domain, last_load,
+                                  last_window)
+        return list(range(max(own) + 1)) if own else []
     last = patterns if last_load is None else last_load
     edges: List[int] = []
     for load in range(last + 1):
