@@ -335,7 +335,9 @@ module bdf_cut_chirp_seq #(
 
   // Update watchdog, CRC and status
   always @(*) begin
-    watchdog_d = (wd_kick || fsm_q == ST_IDLE) ? 24'd0 : watchdog_q + 24'd1;
+    // The watchdog also counts while idle in mission mode, so the domain
+    // changes state in every cycle even before the CPU has configured it.
+    watchdog_d = (wd_kick || (fsm_q == ST_IDLE && test_mode)) ? 24'd0 : watchdog_q + 24'd1;
     crc_d = (cfg_chirp || load_force[LOAD_CRC]) ? crc16_word(crc_q, cfg_wr_data) : crc_q;
     status_d = status_q | {
       ramp_overflow,

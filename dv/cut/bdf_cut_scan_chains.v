@@ -7,10 +7,11 @@ module bdf_cut_scan_chains #(
     parameter integer LEN_WIDTH = 13,
     parameter integer DOMAIN_WIDTH = 3,
     parameter [NUM_CHAINS*LEN_WIDTH-1:0] CHAIN_LEN = 2,
-    parameter [NUM_CHAINS*DOMAIN_WIDTH-1:0] CHAIN_DOMAIN = 0
+    parameter [NUM_CHAINS*DOMAIN_WIDTH-1:0] CHAIN_DOMAIN = 0,
+    parameter [NUM_DOMAINS-1:0] SYNC_RESET = 0
 ) (
     input  wire [NUM_DOMAINS-1:0] clk,
-    input  wire                   rst_n,
+    input  wire [NUM_DOMAINS-1:0] rst_n,
     input  wire [NUM_DOMAINS-1:0] se,
     input  wire [ NUM_CHAINS-1:0] si,
     output wire [ NUM_CHAINS-1:0] so,
@@ -49,13 +50,25 @@ module bdf_cut_scan_chains #(
       wire [LEN-1:0] shift_d = {chain_q[LEN-2:0], si[chain]};
 
       // Shift or capture one chain
-      always @(posedge clk[DOMAIN] or negedge rst_n) begin
-        if (!rst_n) begin
-          chain_q <= {LEN{1'b0}};
-        end else if (se[DOMAIN]) begin
-          chain_q <= shift_d;
-        end else begin
-          chain_q <= cell_d[FIRST+:LEN];
+      if (SYNC_RESET[DOMAIN]) begin : g_sync
+        always @(posedge clk[DOMAIN]) begin
+          if (!rst_n[DOMAIN]) begin
+            chain_q <= {LEN{1'b0}};
+          end else if (se[DOMAIN]) begin
+            chain_q <= shift_d;
+          end else begin
+            chain_q <= cell_d[FIRST+:LEN];
+          end
+        end
+      end else begin : g_async
+        always @(posedge clk[DOMAIN] or negedge rst_n[DOMAIN]) begin
+          if (!rst_n[DOMAIN]) begin
+            chain_q <= {LEN{1'b0}};
+          end else if (se[DOMAIN]) begin
+            chain_q <= shift_d;
+          end else begin
+            chain_q <= cell_d[FIRST+:LEN];
+          end
         end
       end
 

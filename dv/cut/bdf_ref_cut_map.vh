@@ -53,6 +53,9 @@ localparam [REF_NUM_CHAINS*REF_DOMAIN_WIDTH-1:0] REF_CHAIN_DOMAIN = {
   {20{2'd2}}, {34{2'd1}}, {10{2'd0}}
 };
 
+// Domains whose functional reset is synchronous
+localparam [REF_NUM_DOMAINS-1:0] REF_SYNC_RESET = 4'b0010;
+
 // Configuration bus pages and registers
 localparam [1:0] CFG_PAGE_CHIRP = 2'd0;
 localparam [1:0] CFG_PAGE_RX = 2'd1;

@@ -15,13 +15,14 @@ module bdf_sweep_cut #(
     input  wire [                            NUM_DOMAINS-1:0] se,
     input  wire [                             NUM_CHAINS-1:0] si,
     output wire [                             NUM_CHAINS-1:0] so,
-    input  wire                                               test_mode,
-    // Which enables and X sources are read depends on the parameters, and
-    // the observe point enables are never read.
+    input  wire [                            NUM_DOMAINS-1:0] domain_test,
+    // Which enables, clamps and X sources are read depends on the
+    // parameters, and the observe point enables are never read.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                            NUM_DOMAINS-1:0] iso,
     input  wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1) - 1:0] tp_ctrl_en,
     input  wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1) - 1:0] tp_obs_en,
-    input  wire                                               func_rst_n,
+    input  wire [                            NUM_DOMAINS-1:0] func_rst_n,
     input  wire [                                        7:0] x_src
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -105,7 +106,7 @@ module bdf_sweep_cut #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_CELLS-1:0] sweep_func_d;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 sweep_rst_n = func_rst_n | test_mode;
+  wire [NUM_DOMAINS-1:0] sweep_rst_n = func_rst_n | domain_test;
 
   // Build each chain's capture function
   genvar chain;
@@ -114,11 +115,21 @@ module bdf_sweep_cut #(
       localparam integer FIRST = sweep_first(chain);
       localparam integer LEN = sweep_len(chain);
       localparam integer NEXT_HEAD = sweep_first((chain + 1) % NUM_CHAINS);
+      localparam integer DOMAIN = chain % NUM_DOMAINS;
+      localparam integer NEXT_DOMAIN = ((chain + 1) % NUM_CHAINS) % NUM_DOMAINS;
 
       wire [LEN-1:0] cell_q = sweep_cell_q[FIRST+:LEN];
-      wire [LEN-1:0] neighbour_q = {cell_q[LEN-2:0], sweep_cell_q[NEXT_HEAD]};
+      wire           next_head_q;
+      wire [LEN-1:0] neighbour_q = {cell_q[LEN-2:0], next_head_q};
       wire           tp_bit;
       wire [LEN-1:0] x_bits;
+
+      // Clamp the head of the next chain when it lies in another domain
+      if (NEXT_DOMAIN != DOMAIN) begin : g_iso
+        assign next_head_q = sweep_cell_q[NEXT_HEAD] & ~(iso[NEXT_DOMAIN] | iso[DOMAIN]);
+      end else begin : g_no_iso
+        assign next_head_q = sweep_cell_q[NEXT_HEAD];
+      end
 
       if (NUM_TP_CTRL > 0) begin : g_tp
         assign tp_bit = tp_ctrl_en[chain%NUM_TP_CTRL];

@@ -22,10 +22,11 @@ module tb_cut_scan;
   reg  [  NUM_DOMAINS-1:0] se;
   reg  [   NUM_CHAINS-1:0] si;
   wire [   NUM_CHAINS-1:0] so;
-  reg                      test_mode;
+  reg  [  NUM_DOMAINS-1:0] domain_test;
+  reg  [  NUM_DOMAINS-1:0] iso;
   reg  [TP_CTRL_WIDTH-1:0] tp_ctrl_en;
   reg  [ TP_OBS_WIDTH-1:0] tp_obs_en;
-  reg                      func_rst_n;
+  reg  [  NUM_DOMAINS-1:0] func_rst_n;
   reg  [              7:0] x_src;
 
   generate
@@ -35,7 +36,8 @@ module tb_cut_scan;
           .se        (se),
           .si        (si),
           .so        (so),
-          .test_mode (test_mode),
+          .domain_test(domain_test),
+          .iso       (iso),
           .tp_ctrl_en(tp_ctrl_en),
           .tp_obs_en (tp_obs_en),
           .func_rst_n(func_rst_n),
@@ -57,7 +59,8 @@ module tb_cut_scan;
           .se        (se),
           .si        (si),
           .so        (so),
-          .test_mode (test_mode),
+          .domain_test(domain_test),
+          .iso       (iso),
           .tp_ctrl_en(tp_ctrl_en),
           .tp_obs_en (tp_obs_en),
           .func_rst_n(func_rst_n),
@@ -87,10 +90,11 @@ module tb_cut_scan;
     clk        = {NUM_DOMAINS{1'b0}};
     se         = {NUM_DOMAINS{1'b1}};
     si         = {NUM_CHAINS{1'b0}};
-    test_mode  = 1'b1;
+    domain_test = {NUM_DOMAINS{1'b1}};
+    iso        = {NUM_DOMAINS{1'b0}};
     tp_ctrl_en = {TP_CTRL_WIDTH{1'b0}};
     tp_obs_en  = {TP_OBS_WIDTH{1'b0}};
-    func_rst_n = 1'b0;
+    func_rst_n = {NUM_DOMAINS{1'b0}};
     x_src      = 8'bx;
     shifts     = 0;
     captures   = 0;
@@ -143,11 +147,15 @@ module tb_cut_scan;
           "U": x_src = 8'bx;
           "M": begin
             status = $fscanf(cmd_fd, "%b", bit_word);
-            test_mode = bit_word;
+            domain_test = {NUM_DOMAINS{bit_word}};
+          end
+          "I": begin
+            status = $fscanf(cmd_fd, "%h", pulse_mask);
+            iso = pulse_mask;
           end
           "R": begin
             status = $fscanf(cmd_fd, "%b", bit_word);
-            func_rst_n = bit_word;
+            func_rst_n = {NUM_DOMAINS{bit_word}};
           end
           "Q": running = 1'b0;
           default: begin

@@ -65,11 +65,12 @@ def hex_rows(bits):
 
 
 def run_scan(vvp, chain_lengths, max_chain_len, loads, schedule, tp_ctrl_en=0, tp_obs_en=0,
-             x_src=None, tag="run"):
+             x_src=None, tag="run", iso=0):
     """Load, capture and unload every pattern through si/so in Icarus.
 
     loads is [patterns, cells] of 0/1. x_src is None for X or one int per
-    pattern. Returns the unloaded responses [patterns, cells] in {0, 1, X}.
+    pattern. iso is the mask of isolated domains. Returns the unloaded
+    responses [patterns, cells] in {0, 1, X}.
     """
     chain_lengths = np.asarray(chain_lengths)
     num_chains = len(chain_lengths)
@@ -84,7 +85,7 @@ def run_scan(vvp, chain_lengths, max_chain_len, loads, schedule, tp_ctrl_en=0, t
     valid = depth[:, np.newaxis] < chain_lengths[np.newaxis, :]
     gather = np.where(valid, offsets[np.newaxis, :] + depth[:, np.newaxis], 0)
 
-    lines = ["M 1", "R 0", f"T {tp_ctrl_en:x} {tp_obs_en:x}"]
+    lines = ["M 1", "R 0", f"I {iso:x}", f"T {tp_ctrl_en:x} {tp_obs_en:x}"]
     for pattern in range(patterns):
         si_bits = np.where(valid, loads[pattern][gather], 0)
         lines += [f"S {word}" for word in hex_rows(si_bits)]
@@ -215,6 +216,61 @@ def test_sweep_cut_matches_model(case, x_mode, patterns, schedule):
              f"{time.time() - started:.1f} s")
 
 
+def sweep_capture_isolated(lengths, num_domains, num_tp_ctrl, load, schedule, tp_ctrl_en,
+                           x_value, iso):
+    """Sweep capture written from the fixture's rule, with isolated domains.
+
+    A chain's neighbour term from the head of the next chain is 0 while
+    either chain's domain is isolated and the two domains differ.
+    """
+    num_chains = len(lengths)
+    offsets = np.concatenate([[0], np.cumsum(lengths)[:-1]])
+    state = [list(load[offsets[c]:offsets[c] + lengths[c]]) for c in range(num_chains)]
+    for slot in schedule:
+        previous = [list(chain) for chain in state]
+        for chain in range(num_chains):
+            domain = chain % num_domains
+            if domain not in slot:
+                continue
+            following = (chain + 1) % num_chains
+            head = previous[following][0]
+            if following % num_domains != domain and (iso >> domain | iso >> (following % num_domains)) & 1:
+                head = 0
+            tp_bit = (tp_ctrl_en >> (chain % num_tp_ctrl)) & 1 if num_tp_ctrl else 0
+            cells = previous[chain]
+            for index in range(lengths[chain]):
+                neighbour = cells[index - 1] if index else head
+                x_bit = x_value if chain == num_chains - 1 and index == lengths[chain] - 1 else 0
+                state[chain][index] = cells[index] ^ neighbour ^ tp_bit ^ x_bit
+    return np.concatenate([np.array(chain, dtype=np.uint8) for chain in state])
+
+
+@pytest.mark.parametrize("iso_mask", [0b001, 0b010, 0b110])
+def test_sweep_cut_isolation(iso_mask):
+    params = dict(SWEEP_CASES["small"], NUM_CHAINS=5, NUM_DOMAINS=3)
+    model = cut_sim.SweepCutModel(5, 5, 3, 2, 0, 1, 1)
+    lengths = [int(length) for length in model.chain_lengths]
+    vvp = compile_tb("sweep_isolation", dict(REF=0, **params), TB_SOURCES)
+    rng = np.random.default_rng(iso_mask)
+    patterns = 10
+    schedule = [[0], [1, 2], [0, 1, 2]]
+    loads = rng.integers(0, 2, size=(patterns, model.num_cells), dtype=np.uint8)
+    x_src = rng.integers(0, 256, size=patterns)
+    observed = run_scan(vvp, model.chain_lengths, params["MAX_CHAIN_LEN"], loads, schedule,
+                        tp_ctrl_en=0b10, x_src=x_src, tag=f"sweep_iso_{iso_mask}", iso=iso_mask)
+    expected = np.stack([
+        sweep_capture_isolated(lengths, 3, 2, loads[p], schedule, 0b10, int(x_src[p]) & 1, iso_mask)
+        for p in range(patterns)])
+    compare(expected, observed, f"sweep with isolation mask {iso_mask:#05b}")
+
+    # Isolation must change some capture, or the check proves nothing
+    free = np.stack([
+        sweep_capture_isolated(lengths, 3, 2, loads[p], schedule, 0b10, int(x_src[p]) & 1, 0)
+        for p in range(patterns)])
+    assert (free != expected).any(), "the isolation never changed a captured cell"
+    progress(f"sweep with isolation mask {iso_mask:#05b}: {patterns} patterns match the rule")
+
+
 # Reference CUT
 
 REF_SOURCES = TB_SOURCES + [CUT_DIR / name for name in (
@@ -304,6 +360,32 @@ def test_ref_x_cells(ref_sim, schedule):
     progress(f"X cells for {schedule}: {[int(c) for c in always]}")
     assert list(always) == expected
     assert list(sometimes) == expected, "X reaches cells that are known in other patterns"
+
+
+def test_ref_domains():
+    """Isolation, per-domain reset and mission workload of the reference CUT in Icarus."""
+    require_tool("iverilog")
+    started = time.time()
+    output = work_dir() / "ref_domains.vvp"
+    partial = output.with_suffix(f".{os.getpid()}.vvp")
+    sources = [CUT_DIR / "tb_cut_domains.v"] + REF_SOURCES[2:]
+    subprocess.run(["iverilog", "-g2005", "-s", "tb_cut_domains", "-o", str(partial),
+                    f"-I{CUT_DIR}"] + [str(source) for source in sources], check=True)
+    os.replace(partial, output)
+    require_tool("vvp")
+    result = subprocess.run(["vvp", "-n", str(output)], capture_output=True, text=True,
+                            timeout=600)
+    lines = [line for line in result.stdout.splitlines() if line.startswith("tb_cut_domains:")]
+    for line in lines:
+        progress(line.partition(": ")[2])
+    passed = [line for line in lines if ": PASS " in line]
+    failed = [line for line in lines if ": FAIL " in line]
+    assert result.returncode == 0 and lines and lines[-1].startswith("tb_cut_domains: DONE"), \
+        f"the domain testbench did not finish:\n{result.stdout[-2000:]}\n{result.stderr[-2000:]}"
+    assert not failed, f"{len(failed)} domain checks failed, first: {failed[0]}"
+    # Two checks after reset, then five isolation and six reset checks for each of three domains
+    assert len(passed) == 2 + 3 * 11, f"{len(passed)} domain checks passed, expected 35"
+    progress(f"reference CUT domain checks: {len(passed)} passed, {time.time() - started:.1f} s")
 
 
 REF_PARAMS = dict(REF=1, NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_DOMAINS=4, NUM_TP_CTRL=16,
