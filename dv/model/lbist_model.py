@@ -1,9 +1,8 @@
 # Transaction-level model of the subsystem
 
+import copy
 from dataclasses import dataclass, field
 from typing import List, Optional
-
-import copy
 
 import numpy as np
 
@@ -214,7 +213,7 @@ class LbistModel:
         self.unload_gather = np.where(t < lengths, from_cell, from_load).astype(np.int64)
         self.unload_cell = np.where(t < lengths, from_cell, -1)
 
-        # A run of one domain refuses re-run sessions, so its view keeps no raw maps
+        # A run of one domain refuses re-run sessions, so its view has no raw maps
         if self.scope_domain is None:
             self._build_raw_maps()
 
@@ -353,6 +352,7 @@ class LbistModel:
             view.scope_domain = domain
             view.length = self.domain_length(domain)
             view.outside = self.chain_domain_table != domain
+            view.raw_cell = view.raw_chan_in = None
             view._build_maps()
             self._views[domain] = view
         return self._views[domain]

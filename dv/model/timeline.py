@@ -1,9 +1,7 @@
 # Pattern timeline
 
 from dataclasses import dataclass
-from typing import Dict, List, Tuple
-
-from typing import Optional
+from typing import Dict, List, Optional, Tuple
 
 from .build_params import domain_tables
 from .regs import DIV_VALUES, MODE_TOPUP, as_globals, as_session
