@@ -32,16 +32,6 @@ def bist(domain, **fields):
     return Session(domains=1 << domain, **fields)
 
 
-def fixture_has_isolation(name):
-    """The fixture source declares the per-domain iso port."""
-    text = (cut_sim.CUT_DIR / name).read_text()
-    return re.search(r"input\s+wire\s*\[[^\]]*\]\s*iso\b", text) is not None
-
-
-REF_ISOLATED = fixture_has_isolation("bdf_ref_cut.v")
-SWEEP_ISOLATED = fixture_has_isolation("bdf_sweep_cut.v")
-
-
 # Three domains of unequal chains, seven chains so that the wrap also crosses a domain
 SWEEP = dict(num_chains=7, max_chain_len=12, num_domains=3, num_tp_ctrl=3, num_tp_obs=3,
              unequal=1)
@@ -410,8 +400,6 @@ def test_tiny_cut_isolation_and_domain_argument():
     progress("a whole-chip capture passes no domain")
 
 
-@pytest.mark.xfail(not SWEEP_ISOLATED, strict=True,
-                   reason="the sweep CUT fixture has no iso port yet")
 def test_sweep_netlist_matches_model_in_a_run_of_one_domain():
     options = dict(NUM_CHAINS=7, MAX_CHAIN_LEN=12, NUM_DOMAINS=3, NUM_TP_CTRL=3, NUM_TP_OBS=3,
                    UNEQUAL=1)
@@ -432,8 +420,6 @@ def test_sweep_netlist_matches_model_in_a_run_of_one_domain():
         progress(f"domain {domain}: the sweep netlist captures as the model")
 
 
-@pytest.mark.xfail(not REF_ISOLATED, strict=True,
-                   reason="the reference CUT fixture has no iso port yet")
 def test_reference_cut_isolation():
     progress("building the reference CUT simulation (netlist cached in the build folder)")
     cut = RefCutAdapter(batch=8)
