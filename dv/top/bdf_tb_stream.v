@@ -49,7 +49,7 @@ module bdf_tb_stream #(
     input  wire                    d0_trst_n,
     input  wire [NUM_CHANNELS-1:0] d0_chan_in,
     input  wire                    d0_rst_ack,
-    input  wire                    d0_func_rst_n,
+    input  wire [ NUM_DOMAINS-1:0] d0_func_rst_n,
     output wire                    d0_PREADY,
     output wire [            31:0] d0_PRDATA,
     output wire                    d0_PSLVERR,
@@ -79,7 +79,7 @@ module bdf_tb_stream #(
     input  wire                    d1_trst_n,
     input  wire [NUM_CHANNELS-1:0] d1_chan_in,
     input  wire                    d1_rst_ack,
-    input  wire                    d1_func_rst_n,
+    input  wire [ NUM_DOMAINS-1:0] d1_func_rst_n,
     output wire                    d1_PREADY,
     output wire [            31:0] d1_PRDATA,
     output wire                    d1_PSLVERR,
@@ -183,7 +183,9 @@ module bdf_tb_stream #(
       .func_ce             ({NUM_MEMS{1'b0}}),
       .func_we             ({NUM_MEMS{1'b0}}),
       .func_addr           ({(NUM_MEMS * 16) {1'b0}}),
-      .func_wdata          ({(NUM_MEMS * 128) {1'b0}})
+      .func_wdata          ({(NUM_MEMS * 128) {1'b0}}),
+      .twin_check_en       ({NUM_DOMAINS{1'b0}}),
+      .twin_diffs          ()
   );
 
   // Die 1 takes the bus from die 0 and returns it to the tester
@@ -269,7 +271,9 @@ module bdf_tb_stream #(
       .func_ce             ({NUM_MEMS{1'b0}}),
       .func_we             ({NUM_MEMS{1'b0}}),
       .func_addr           ({(NUM_MEMS * 16) {1'b0}}),
-      .func_wdata          ({(NUM_MEMS * 128) {1'b0}})
+      .func_wdata          ({(NUM_MEMS * 128) {1'b0}}),
+      .twin_check_en       ({NUM_DOMAINS{1'b0}}),
+      .twin_diffs          ()
   );
 
 endmodule

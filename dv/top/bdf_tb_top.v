@@ -68,9 +68,9 @@ module bdf_tb_top #(
     output wire [((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1)-1:0] cut_tp_ctrl_en,
     output wire [  ((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1)-1:0] cut_tp_obs_en,
 
-    output wire rst_req,
-    input  wire rst_ack,
-    input  wire func_rst_n,
+    output wire                   rst_req,
+    input  wire                   rst_ack,
+    input  wire [NUM_DOMAINS-1:0] func_rst_n,
 
     output wire       irq,
     output wire [7:0] x_src,
@@ -94,7 +94,10 @@ module bdf_tb_top #(
     input  wire [    NUM_MEMS-1:0] func_we,
     input  wire [ NUM_MEMS*16-1:0] func_addr,
     input  wire [NUM_MEMS*128-1:0] func_wdata,
-    output wire [NUM_MEMS*128-1:0] func_rdata
+    output wire [NUM_MEMS*128-1:0] func_rdata,
+
+    input  wire [  NUM_DOMAINS-1:0] twin_check_en,
+    output wire [32*NUM_DOMAINS-1:0] twin_diffs
 );
 
   // X source modes
@@ -248,7 +251,7 @@ module bdf_tb_top #(
       ) u_collar (
           .clk                (cut_clk[DOMAIN]),
           .rst_n              (rst_n),
-          .test_en            (cut_test_mode),
+          .test_en            (cut_domain_test[DOMAIN]),
           .sel                (mbist_mem_sel[mem_index]),
           .cmd_op             (mbist_cmd_op),
           .cmd_addr           (mbist_cmd_addr),
@@ -303,23 +306,51 @@ module bdf_tb_top #(
     end
   endgenerate
 
-  // Circuit under test
+  // Circuit under test and its mission twin
+  // The twin never enters test. It takes the same X sources, isolation and
+  // functional resets, so in mission mode every flop of a domain that is not
+  // under test equals its twin.
+  wire [NUM_DOMAINS-1:0] twin_clk = {NUM_DOMAINS{tb_clk}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ NUM_CHAINS-1:0] twin_so;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 `ifdef BDF_REF_CUT
   bdf_ref_cut u_cut (
-      .clk       (cut_clk),
-      .se        (cut_se),
-      .si        (cut_si),
-      .so        (cut_so),
-      .test_mode (cut_test_mode),
-      .tp_ctrl_en(cut_tp_ctrl_en),
-      .tp_obs_en (cut_tp_obs_en),
-      .func_rst_n(func_rst_n),
-      .x_src     (x_src)
+      .clk        (cut_clk),
+      .se         (cut_se),
+      .si         (cut_si),
+      .so         (cut_so),
+      .domain_test(cut_domain_test),
+      .iso        (cut_iso),
+      .tp_ctrl_en (cut_tp_ctrl_en),
+      .tp_obs_en  (cut_tp_obs_en),
+      .func_rst_n (func_rst_n),
+      .x_src      (x_src)
+  );
+
+  bdf_ref_cut u_twin (
+      .clk        (twin_clk),
+      .se         ({NUM_DOMAINS{1'b0}}),
+      .si         ({NUM_CHAINS{1'b0}}),
+      .so         (twin_so),
+      .domain_test({NUM_DOMAINS{1'b0}}),
+      .iso        (cut_iso),
+      .tp_ctrl_en (16'd0),
+      .tp_obs_en  (16'd0),
+      .func_rst_n (func_rst_n),
+      .x_src      (x_src)
   );
 
   // Shift toggle counters of the reference CUT
   `include "bdf_ref_cut_map.vh"
 
+  function integer chain_domain;
+    input integer chain;
+    begin
+      chain_domain = {30'd0, REF_CHAIN_DOMAIN[chain*REF_DOMAIN_WIDTH+:REF_DOMAIN_WIDTH]};
+    end
+  endfunction
   generate
     if (COUNT_TOGGLES != 0) begin : g_toggles
       reg [REF_NUM_CELLS-1:0] tgl_prev_q;
@@ -385,16 +416,90 @@ module bdf_tb_top #(
       .FAULT_CELL   (CUT_SA_CELL),
       .FAULT_VALUE  (CUT_SA_VALUE)
   ) u_cut (
-      .clk       (cut_clk),
-      .se        (cut_se),
-      .si        (cut_si),
-      .so        (cut_so),
-      .test_mode (cut_test_mode),
-      .tp_ctrl_en(cut_tp_ctrl_en),
-      .tp_obs_en (cut_tp_obs_en),
-      .func_rst_n(func_rst_n),
-      .x_src     (x_src)
+      .clk        (cut_clk),
+      .se         (cut_se),
+      .si         (cut_si),
+      .so         (cut_so),
+      .domain_test(cut_domain_test),
+      .iso        (cut_iso),
+      .tp_ctrl_en (cut_tp_ctrl_en),
+      .tp_obs_en  (cut_tp_obs_en),
+      .func_rst_n (func_rst_n),
+      .x_src      (x_src)
   );
+
+  bdf_sweep_cut #(
+      .NUM_CHAINS   (NUM_CHAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .NUM_DOMAINS  (NUM_DOMAINS),
+      .NUM_TP_CTRL  (NUM_TP_CTRL),
+      .NUM_TP_OBS   (NUM_TP_OBS),
+      .UNEQUAL      (CUT_UNEQUAL),
+      .X_CELL       (CUT_X_CELL),
+      .FAULT_CELL   (CUT_SA_CELL),
+      .FAULT_VALUE  (CUT_SA_VALUE)
+  ) u_twin (
+      .clk        (twin_clk),
+      .se         ({NUM_DOMAINS{1'b0}}),
+      .si         ({NUM_CHAINS{1'b0}}),
+      .so         (twin_so),
+      .domain_test({NUM_DOMAINS{1'b0}}),
+      .iso        (cut_iso),
+      .tp_ctrl_en ({((NUM_TP_CTRL > 0) ? NUM_TP_CTRL : 1) {1'b0}}),
+      .tp_obs_en  ({((NUM_TP_OBS > 0) ? NUM_TP_OBS : 1) {1'b0}}),
+      .func_rst_n (func_rst_n),
+      .x_src      (x_src)
+  );
+
+  function integer chain_domain;
+    input integer chain;
+    begin
+      chain_domain = chain % NUM_DOMAINS;
+    end
+  endfunction
 `endif
+
+  // Compare every chain with its twin
+  wire [NUM_CHAINS-1:0] twin_chain_diff;
+
+  genvar twin_chain;
+  generate
+    for (twin_chain = 0; twin_chain < NUM_CHAINS; twin_chain = twin_chain + 1) begin : g_twin
+      assign twin_chain_diff[twin_chain] = |(u_cut.u_scan.g_chain[twin_chain].chain_q
+          ^ u_twin.u_scan.g_chain[twin_chain].chain_q);
+    end
+  endgenerate
+
+  // Gather the differences of each domain
+  reg     [NUM_DOMAINS-1:0] twin_domain_diff;
+  integer                   twin_index;
+
+  always @(*) begin
+    twin_domain_diff = {NUM_DOMAINS{1'b0}};
+    for (twin_index = 0; twin_index < NUM_CHAINS; twin_index = twin_index + 1) begin
+      if (twin_chain_diff[twin_index]) begin
+        twin_domain_diff[chain_domain(twin_index)] = 1'b1;
+      end
+    end
+  end
+
+  // Count the cycles in which a domain differs from its twin
+  // The count is taken at the falling edge, where every flop has settled.
+  reg [32*NUM_DOMAINS-1:0] twin_diffs_q;
+
+  genvar twin_domain;
+  generate
+    for (twin_domain = 0; twin_domain < NUM_DOMAINS; twin_domain = twin_domain + 1) begin : g_twin_count
+      always @(negedge tb_clk) begin
+        if (!twin_check_en[twin_domain]) begin
+          twin_diffs_q[32*twin_domain+:32] <= 32'd0;
+        end else if (twin_domain_diff[twin_domain]) begin
+          twin_diffs_q[32*twin_domain+:32] <= twin_diffs_q[32*twin_domain+:32] + 32'd1;
+        end
+      end
+    end
+  endgenerate
+
+  assign twin_diffs = twin_diffs_q;
 
 endmodule

@@ -177,6 +177,10 @@ class ApbPort:
     def signal(self, name):
         return getattr(self.dut, self.prefix + name)
 
+    @property
+    def all_domains(self):
+        return (1 << len(self.signal("func_rst_n"))) - 1
+
     def idle(self):
         for name in ("PSEL", "PENABLE", "PWRITE", "PADDR", "PWDATA", "PPROT"):
             self.signal(name).value = 0
@@ -285,6 +289,10 @@ class Die(uvm_component):
     def signal(self, name):
         return getattr(self.dut, self.prefix + name)
 
+    @property
+    def all_domains(self):
+        return (1 << len(self.signal("func_rst_n"))) - 1
+
     def start_clock(self, origin_ps):
         self.clock = DieClock(self.signal("clk"), origin_ps, 0xC10C + self.index)
         self.apb = ApbPort(self.dut, self.index, self.clock)
@@ -312,7 +320,7 @@ class Die(uvm_component):
             for _ in range(self.rng.randint(2, 10)):
                 await RisingEdge(self.signal("clk"))
             self.signal("rst_ack").value = 0
-            self.signal("func_rst_n").value = 1
+            self.signal("func_rst_n").value = self.all_domains
 
     def feed(self, words):
         """Present words on chan_in in pin mode, one in each cycle in which chan_strobe is
@@ -392,7 +400,7 @@ class StreamEnv(uvm_env):
         for die in self.dies:
             die.signal("rst_n").value = 1
             die.signal("trst_n").value = 1
-            die.signal("func_rst_n").value = 1
+            die.signal("func_rst_n").value = die.all_domains
         await Timer(4 * PERIOD_PS, unit="ps")
 
     def write_edge(self, die_index, field, packet_format, start_edge):

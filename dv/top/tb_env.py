@@ -41,6 +41,7 @@ UNKNOWN_AS_ZERO = str.maketrans({"X": "0", "Z": "0", "U": "0", "W": "0", "L": "0
 CUT_SIGNALS = (
     "cut_clk", "cut_se", "cut_si", "cut_so", "cut_test_mode", "cut_tp_ctrl_en",
     "cut_tp_obs_en", "rst_req", "rst_ack", "rst_n", "irq", "chan_strobe", "tdo_en",
+    "cut_domain_test", "cut_iso", "rst_domains", "func_rst_n",
 )
 
 
@@ -378,7 +379,12 @@ class Registers:
 
 
 class ResetResponder(uvm_component):
-    """Answers rst_req with rst_ack and resets the CUT while it acknowledges."""
+    """Answers rst_req with rst_ack and resets the requested CUT domains while it acknowledges.
+
+    Only the domains whose rst_domains bit is high when rst_req rises are reset. In mode
+    "never" every request is withheld until answer() is called, and a request that is still
+    high then is answered after the usual delay.
+    """
 
     MODES = ("prompt", "late", "never")
 
@@ -388,6 +394,13 @@ class ResetResponder(uvm_component):
         self.rng = random.Random(0x5EED)
         self.requests = []
         self.acks = []
+        self.reset_domains = []
+
+    def withhold(self):
+        self.mode = "never"
+
+    def answer(self):
+        self.mode = "prompt"
 
     def delay(self):
         if self.mode == "late":
@@ -396,25 +409,60 @@ class ResetResponder(uvm_component):
 
     async def run_phase(self):
         dut = cocotb.top
+        all_domains = (1 << len(dut.func_rst_n)) - 1
         while True:
             await RisingEdge(dut.rst_req)
             self.requests.append(current_cycle())
-            if self.mode == "never":
-                await FallingEdge(dut.rst_req)
+            domains = read_value(dut.rst_domains) & all_domains
+
+            # Withhold the answer until told otherwise or the request falls
+            while self.mode == "never" and read_value(dut.rst_req):
+                await FallingEdge(dut.clk)
+            if not read_value(dut.rst_req):
                 continue
 
-            # Acknowledge and hold the CUT in reset
+            # Acknowledge and hold the requested domains in reset
             await wait_cycles(self.delay())
             if read_value(dut.rst_req):
                 dut.rst_ack.value = 1
-                dut.func_rst_n.value = 0
+                dut.func_rst_n.value = all_domains & ~domains
                 self.acks.append(current_cycle())
+                self.reset_domains.append(domains)
                 await FallingEdge(dut.rst_req)
 
             # Release after the request falls
             await wait_cycles(self.rng.randint(2, 12))
             dut.rst_ack.value = 0
-            dut.func_rst_n.value = 1
+            dut.func_rst_n.value = all_domains
+
+
+class TwinComparator:
+    """Per-domain comparison of the CUT with its mission twin in the testbench.
+
+    The testbench counts, for each domain whose twin_check_en bit is set, the cycles in
+    which any flop of that domain differs from the twin. A count is cleared while its
+    enable is low.
+    """
+
+    def __init__(self):
+        self.dut = cocotb.top
+        self.num_domains = len(self.dut.twin_check_en)
+
+    def enable(self, domains):
+        """Compare the domains of the mask domains from the next falling edge on."""
+        self.dut.twin_check_en.value = domains & ((1 << self.num_domains) - 1)
+
+    def disable(self):
+        self.dut.twin_check_en.value = 0
+
+    @property
+    def enabled(self):
+        return read_value(self.dut.twin_check_en)
+
+    def counts(self):
+        """Cycles counted so far for each domain, domain 0 first."""
+        value = read_value(self.dut.twin_diffs)
+        return [(value >> (32 * domain)) & 0xFFFFFFFF for domain in range(self.num_domains)]
 
 
 # CUT side
@@ -927,6 +975,10 @@ class BdfEnv(uvm_env):
         self.channels = ChannelDriver("channels", self)
         self.scoreboard = Scoreboard("scoreboard", self)
         self.x_monitor = XMonitor("x_monitor", self) if four_state() else None
+        self.twin = None
+
+    def start_of_simulation_phase(self):
+        self.twin = TwinComparator()
 
     def connect_phase(self):
         self.apb.monitor.ap.connect(self.scoreboard.fifo.analysis_export)
@@ -937,6 +989,7 @@ class BdfEnv(uvm_env):
         dut = cocotb.top
         dut.rst_ack.value = 0
         dut.func_rst_n.value = 0
+        dut.twin_check_en.value = 0
         dut.chan_in.value = 0
         dut.func_ce.value = 0
         dut.func_we.value = 0
@@ -962,5 +1015,5 @@ class BdfEnv(uvm_env):
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=True)
         await wait_cycles(4)
         dut.rst_n.value = 1
-        dut.func_rst_n.value = 1
+        dut.func_rst_n.value = (1 << len(dut.func_rst_n)) - 1
         await wait_cycles(3)
