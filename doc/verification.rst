@@ -25,7 +25,11 @@ Model and fixtures
    * - ``dv/cut/bdf_sweep_cut.v``
      - parameterized CUT for the sweep, with a capture function that ``dv/model/cut_sim.py`` implements independently, and an optional stuck cell (``FAULT_CELL``, ``FAULT_VALUE``) for the diagnosis tests
    * - ``dv/cut/bdf_ref_cut.v``
-     - reference CUT of about 5,000 mux-D cells in three domains, with X sources and test points
+     - reference CUT of about 5,000 mux-D cells in three domains, with X sources and test points, isolation cells on every path between domains, a functional reset per domain (synchronous in domain 1) and a mission workload that changes every domain in every cycle
+   * - mission twin in ``dv/top/bdf_tb_top.v``
+     - a second instance of the CUT fixture that never enters test and shares ``x_src``, ``cut_iso`` and the functional resets, with a count per domain of the cycles in which the CUT differs from it (``twin_check_en``, ``twin_diffs``)
+   * - reset controller model in ``dv/top/tb_env.py``
+     - answers ``rst_req`` after a random delay and holds only the domains named by ``rst_domains`` in functional reset while ``rst_ack`` is high, or withholds ``rst_ack`` until the test calls ``answer()``
    * - ``dv/model/cut_sim.py``
      - kyupy capture and fault simulation of the reference CUT's Yosys netlist
 
@@ -44,7 +48,9 @@ Test suites
    * - ``dv/model``
      - the model against galois, a cell-by-cell reference and hand-worked cases
    * - ``dv/cut``
-     - fixtures against their Python references, kyupy against four-state Icarus
+     - fixtures against their Python references, kyupy against four-state Icarus, the isolation, per-domain resets and mission workload of the reference CUT in Icarus
+   * - ``dv/top/test_twin.py``
+     - the CUT equal to its mission twin after power-on and after a whole-chip run, and in a run of each domain every other domain equal to the twin in every cycle, with ``rst_ack`` withheld for a while
    * - ``dv/units/tech``
      - clock gate, synchronizers and RAM wrapper
    * - ``dv/units/seq``

@@ -100,11 +100,11 @@ module bdf_sweep_cut #(
 
   localparam integer NUM_CELLS = sweep_first(NUM_CHAINS);
 
-  wire [NUM_CELLS-1:0] sweep_cell_q;
-  wire [NUM_CELLS-1:0] sweep_cell_d;
+  wire [  NUM_CELLS-1:0] sweep_cell_q;
+  wire [  NUM_CELLS-1:0] sweep_cell_d;
   // The stuck cell's functional input is left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_CELLS-1:0] sweep_func_d;
+  wire [  NUM_CELLS-1:0] sweep_func_d;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_DOMAINS-1:0] sweep_rst_n = func_rst_n | domain_test;
 

@@ -12,22 +12,22 @@ module tb_cut_domains;
   localparam integer ISOLATED_CYCLES = 400;
 
   // Two instances with their own clocks, modes and resets
-  reg  [           ND-1:0] first_clk;
-  reg  [           ND-1:0] first_se;
-  reg  [           NC-1:0] first_si;
-  reg  [           ND-1:0] first_domain_test;
-  reg  [           ND-1:0] first_iso;
-  reg  [           ND-1:0] first_rst_n;
-  wire [           NC-1:0] first_so;
-  reg  [           ND-1:0] second_clk;
-  reg  [           ND-1:0] second_se;
-  reg  [           NC-1:0] second_si;
-  reg  [           ND-1:0] second_domain_test;
-  reg  [           ND-1:0] second_iso;
-  reg  [           ND-1:0] second_rst_n;
-  wire [           NC-1:0] second_so;
-  reg  [              7:0] x_src;
-  reg  [             31:0] x_state;
+  reg  [ND-1:0] first_clk;
+  reg  [ND-1:0] first_se;
+  reg  [NC-1:0] first_si;
+  reg  [ND-1:0] first_domain_test;
+  reg  [ND-1:0] first_iso;
+  reg  [ND-1:0] first_rst_n;
+  wire [NC-1:0] first_so;
+  reg  [ND-1:0] second_clk;
+  reg  [ND-1:0] second_se;
+  reg  [NC-1:0] second_si;
+  reg  [ND-1:0] second_domain_test;
+  reg  [ND-1:0] second_iso;
+  reg  [ND-1:0] second_rst_n;
+  wire [NC-1:0] second_so;
+  reg  [   7:0] x_src;
+  reg  [  31:0] x_state;
 
   bdf_ref_cut u_first (
       .clk        (first_clk),
@@ -64,11 +64,15 @@ module tb_cut_domains;
   wire [CPU_STATE_WIDTH-1:0] second_cells2 = u_second.cut_cell_q[REF_DOMAIN2_BASE+:CPU_STATE_WIDTH];
 
   wire [ND-1:0] domain_equal = {
-    1'b1, first_cells2 === second_cells2, first_cells1 === second_cells1,
+    1'b1,
+    first_cells2 === second_cells2,
+    first_cells1 === second_cells1,
     first_cells0 === second_cells0
   };
   wire [ND-1:0] first_zero = {
-    1'b1, first_cells2 === {CPU_STATE_WIDTH{1'b0}}, first_cells1 === {DECIM_STATE_WIDTH{1'b0}},
+    1'b1,
+    first_cells2 === {CPU_STATE_WIDTH{1'b0}},
+    first_cells1 === {DECIM_STATE_WIDTH{1'b0}},
     first_cells0 === {CHIRP_STATE_WIDTH{1'b0}}
   };
 
@@ -82,9 +86,15 @@ module tb_cut_domains;
   };
   wire [96:0] first_raw1 = {u_first.decim_out, u_first.decim_status, u_first.decim_irq};
   wire [45:0] first_raw2 = {
-    u_first.cfg_wr_en, u_first.cfg_wr_addr, u_first.cfg_wr_data, u_first.cpu_rd_en, u_first.cpu_rd_addr
+    u_first.cfg_wr_en,
+    u_first.cfg_wr_addr,
+    u_first.cfg_wr_data,
+    u_first.cpu_rd_en,
+    u_first.cpu_rd_addr
   };
-  wire [ND-1:0] first_raw_zero = {1'b1, first_raw2 === 46'd0, first_raw1 === 97'd0, first_raw0 === 51'd0};
+  wire [ND-1:0] first_raw_zero = {
+    1'b1, first_raw2 === 46'd0, first_raw1 === 97'd0, first_raw0 === 51'd0
+  };
 
   // Isolation cell outputs between each pair of domains
   wire [17:0] first_pair01 = {
@@ -163,7 +173,7 @@ module tb_cut_domains;
       x_state = x_state ^ (x_state << 13);
       x_state = x_state ^ (x_state >> 17);
       x_state = x_state ^ (x_state << 5);
-      x_src = x_state[7:0];
+      x_src   = x_state[7:0];
       #5;
       first_clk  = first_mask;
       second_clk = second_mask;
@@ -284,8 +294,7 @@ module tb_cut_domains;
           end
         end
       end
-      check(bad_cycles == 0 && domain_equal[domain] === 1'b0,
-            "nothing leaves an isolated domain");
+      check(bad_cycles == 0 && domain_equal[domain] === 1'b0, "nothing leaves an isolated domain");
 
       // Give every other domain unrelated state in one instance
       // The isolated domain must not see the difference.

@@ -32,16 +32,16 @@ module tb_cut_scan;
   generate
     if (REF != 0) begin : g_ref
       bdf_ref_cut u_cut (
-          .clk       (clk),
-          .se        (se),
-          .si        (si),
-          .so        (so),
+          .clk        (clk),
+          .se         (se),
+          .si         (si),
+          .so         (so),
           .domain_test(domain_test),
-          .iso       (iso),
-          .tp_ctrl_en(tp_ctrl_en),
-          .tp_obs_en (tp_obs_en),
-          .func_rst_n(func_rst_n),
-          .x_src     (x_src)
+          .iso        (iso),
+          .tp_ctrl_en (tp_ctrl_en),
+          .tp_obs_en  (tp_obs_en),
+          .func_rst_n (func_rst_n),
+          .x_src      (x_src)
       );
     end else begin : g_sweep
       bdf_sweep_cut #(
@@ -55,16 +55,16 @@ module tb_cut_scan;
           .FAULT_CELL(FAULT_CELL),
           .FAULT_VALUE(FAULT_VALUE)
       ) u_cut (
-          .clk       (clk),
-          .se        (se),
-          .si        (si),
-          .so        (so),
+          .clk        (clk),
+          .se         (se),
+          .si         (si),
+          .so         (so),
           .domain_test(domain_test),
-          .iso       (iso),
-          .tp_ctrl_en(tp_ctrl_en),
-          .tp_obs_en (tp_obs_en),
-          .func_rst_n(func_rst_n),
-          .x_src     (x_src)
+          .iso        (iso),
+          .tp_ctrl_en (tp_ctrl_en),
+          .tp_obs_en  (tp_obs_en),
+          .func_rst_n (func_rst_n),
+          .x_src      (x_src)
       );
     end
   endgenerate
@@ -87,17 +87,17 @@ module tb_cut_scan;
 
   // Run the command file
   initial begin
-    clk        = {NUM_DOMAINS{1'b0}};
-    se         = {NUM_DOMAINS{1'b1}};
-    si         = {NUM_CHAINS{1'b0}};
+    clk         = {NUM_DOMAINS{1'b0}};
+    se          = {NUM_DOMAINS{1'b1}};
+    si          = {NUM_CHAINS{1'b0}};
     domain_test = {NUM_DOMAINS{1'b1}};
-    iso        = {NUM_DOMAINS{1'b0}};
-    tp_ctrl_en = {TP_CTRL_WIDTH{1'b0}};
-    tp_obs_en  = {TP_OBS_WIDTH{1'b0}};
-    func_rst_n = {NUM_DOMAINS{1'b0}};
-    x_src      = 8'bx;
-    shifts     = 0;
-    captures   = 0;
+    iso         = {NUM_DOMAINS{1'b0}};
+    tp_ctrl_en  = {TP_CTRL_WIDTH{1'b0}};
+    tp_obs_en   = {TP_OBS_WIDTH{1'b0}};
+    func_rst_n  = {NUM_DOMAINS{1'b0}};
+    x_src       = 8'bx;
+    shifts      = 0;
+    captures    = 0;
 
     if (!$value$plusargs("cmd=%s", cmd_path) || !$value$plusargs("out=%s", out_path)) begin
       $display("tb_cut_scan: ERROR +cmd= and +out= are required");

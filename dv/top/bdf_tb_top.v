@@ -104,7 +104,7 @@ module bdf_tb_top #(
     input  wire [NUM_MEMS*128-1:0] func_wdata,
     output wire [NUM_MEMS*128-1:0] func_rdata,
 
-    input  wire [  NUM_DOMAINS-1:0] twin_check_en,
+    input wire [NUM_DOMAINS-1:0] twin_check_en,
     output wire [32*NUM_DOMAINS-1:0] twin_diffs
 );
 
@@ -322,9 +322,8 @@ module bdf_tb_top #(
   endgenerate
 
   // Circuit under test and its mission twin
-  // The twin never enters test. It takes the same X sources, isolation and
-  // functional resets, so in mission mode every flop of a domain that is not
-  // under test equals its twin.
+  // The twin never enters test but shares x_src, cut_iso and the functional
+  // resets, so every domain that is not under test must equal its twin.
   wire [NUM_DOMAINS-1:0] twin_clk = {NUM_DOMAINS{tb_clk}};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ NUM_CHAINS-1:0] twin_so;
@@ -357,15 +356,17 @@ module bdf_tb_top #(
       .x_src      (x_src)
   );
 
-  // Shift toggle counters of the reference CUT
   `include "bdf_ref_cut_map.vh"
 
+  // Domain of each chain
   function integer chain_domain;
     input integer chain;
     begin
       chain_domain = {30'd0, REF_CHAIN_DOMAIN[chain*REF_DOMAIN_WIDTH+:REF_DOMAIN_WIDTH]};
     end
   endfunction
+
+  // Shift toggle counters of the reference CUT
   generate
     if (COUNT_TOGGLES != 0) begin : g_toggles
       reg [REF_NUM_CELLS-1:0] tgl_prev_q;
@@ -466,6 +467,7 @@ module bdf_tb_top #(
       .x_src      (x_src)
   );
 
+  // Domain of each chain
   function integer chain_domain;
     input integer chain;
     begin
@@ -504,7 +506,9 @@ module bdf_tb_top #(
 
   genvar twin_domain;
   generate
-    for (twin_domain = 0; twin_domain < NUM_DOMAINS; twin_domain = twin_domain + 1) begin : g_twin_count
+    for (
+        twin_domain = 0; twin_domain < NUM_DOMAINS; twin_domain = twin_domain + 1
+    ) begin : g_twin_count
       always @(negedge tb_clk) begin
         if (!twin_check_en[twin_domain]) begin
           twin_diffs_q[32*twin_domain+:32] <= 32'd0;
