@@ -17,6 +17,8 @@ rtl/sva/bdf_exit_checker.sv
 rtl/sva/bdf_bridge_checker.sv
 rtl/sva/bdf_seq_cover.sv
 rtl/sva/bdf_top_cover.sv
+rtl/sva/bdf_domain_checker.sv
+rtl/sva/bdf_domain_cover.sv
 rtl/sva/bdf_mbist_collar_checker.sv
 rtl/sva/bdf_mbist_collar_bind.sv
 rtl/sva/bdf_mbist_bus_checker.sv

@@ -33,7 +33,10 @@ bind bdf_lbist_top bdf_top_checker #(
     .rf_ssn_rx_en(rf_ssn_rx_en),
     .rf_ssn_tx_en(rf_ssn_tx_en),
     .rf_ssn_packet_m1(rf_ssn_packet_m1),
-    .rf_ssn_offset(rf_ssn_offset)
+    .rf_ssn_offset(rf_ssn_offset),
+    .cut_domain_test(cut_domain_test),
+    .seq_busy(seq_busy),
+    .seq_evt_hs_timeout(seq_evt_hs_timeout)
 );
 
 bind bdf_lbist_top bdf_apb_checker #(
@@ -381,4 +384,49 @@ bind bdf_lbist_top bdf_top_cover #(
     .occ_capture_hit(u_occ.occ_capture_hit),
     .chan_in(chan_in),
     .chan_strobe(chan_strobe)
+);
+
+bind bdf_lbist_top bdf_domain_checker #(
+    .NUM_DOMAINS   (NUM_DOMAINS),
+    .NUM_TP_CTRL   (NUM_TP_CTRL),
+    .NUM_TP_OBS    (NUM_TP_OBS),
+    .TP_CTRL_BITS  (TP_CTRL_BITS),
+    .TP_OBS_BITS   (TP_OBS_BITS),
+    .TP_CTRL_DOMAIN(TP_CTRL_DOMAIN),
+    .TP_OBS_DOMAIN (TP_OBS_DOMAIN)
+) u_domain_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .rst_req(rst_req),
+    .rst_ack(rst_ack),
+    .cut_test_mode(cut_test_mode),
+    .cut_se(cut_se),
+    .cut_domain_test(cut_domain_test),
+    .cut_iso(cut_iso),
+    .rst_domains(rst_domains),
+    .cut_tp_ctrl_en(cut_tp_ctrl_en),
+    .cut_tp_obs_en(cut_tp_obs_en),
+    .occ_enable(u_occ.occ_enable_q),
+    .occ_capture_hit(u_occ.occ_capture_hit),
+    .mb_domains_run(mb_domains_run),
+    .rf_run_scope(rf_run_scope),
+    .rf_run_domain(rf_run_domain),
+    .seq_busy(seq_busy),
+    .seq_scope(seq_scope),
+    .seq_scope_domain(seq_scope_domain)
+);
+
+bind bdf_lbist_top bdf_domain_cover #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_domain_cover (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .rst_req(rst_req),
+    .cut_test_mode(cut_test_mode),
+    .cut_se(cut_se),
+    .cut_domain_test(cut_domain_test),
+    .cut_iso(cut_iso),
+    .occ_enable(u_occ.occ_enable_q),
+    .seq_scope(seq_scope),
+    .seq_scope_domain(seq_scope_domain)
 );

@@ -20,7 +20,8 @@ module bdf_seq_cover (
     input wire [23:0] rerun_reseed_left,
     input wire [23:0] rf_sess_reseed,
     input wire        stream_q,
-    input wire        check_passed_q
+    input wire        check_passed_q,
+    input wire        seq_scope
 );
 
   `include "bdf_defs.vh"
@@ -102,6 +103,15 @@ module bdf_seq_cover (
   cover_cfg_stream_bandwidth :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_STREAM_BANDWIDTH));
 
+  cover_cfg_scope_domain :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SCOPE_DOMAIN));
+  cover_cfg_scope_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SCOPE_MODE));
+  cover_cfg_scope_set :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SCOPE_SET));
+  cover_cfg_scope_test_point :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_evt_cfg_error && (seq_cfg_code == CFG_ERR_SCOPE_TEST_POINT));
+
   // Abort arrival by sequencer state
   cover_abort_in_check :
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && (state_q == SEQ_CHECK));
@@ -137,6 +147,17 @@ module bdf_seq_cover (
   cover_tap_reset_ignored :
   cover property (@(posedge clk) disable iff (!rst_n)
       tap_reset_sync && !tap_started_q && in_session);
+
+  // Abort sources in a run of one domain
+  cover_scope_abort_by_key :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && (abort_request_source == RM_ABORT_SRC_KEY) && seq_scope);
+  cover_scope_abort_by_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && (abort_request_source == RM_ABORT_SRC_TIMEOUT) && seq_scope);
+  cover_scope_tap_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && (abort_request_source == RM_ABORT_SRC_TAP_RESET) && seq_scope);
 
   // Re-run of an interval that starts on a reseed other than the first
   // The target's fields are selected while the re-run latches, so rf_sess_reseed is its R.

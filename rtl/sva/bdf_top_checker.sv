@@ -35,7 +35,11 @@ module bdf_top_checker #(
     input wire        rf_ssn_rx_en,
     input wire        rf_ssn_tx_en,
     input wire [ 7:0] rf_ssn_packet_m1,
-    input wire [12:0] rf_ssn_offset
+    input wire [12:0] rf_ssn_offset,
+
+    input wire [NUM_DOMAINS-1:0] cut_domain_test,
+    input wire                   seq_busy,
+    input wire                   seq_evt_hs_timeout
 );
 
   // Arm the checks once reset has been seen
@@ -51,6 +55,23 @@ module bdf_top_checker #(
     end
   end
 
+  // Test mode of either scope
+  // A run of one domain leaves cut_test_mode low and raises only the bit of its domain.
+  wire test_any = |cut_domain_test;
+
+  // Remember a handshake timeout of this run, after which an ABORT retries the request
+  reg hs_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_seen_q <= 1'b0;
+    end else if (!seq_busy) begin
+      hs_seen_q <= 1'b0;
+    end else if (seq_evt_hs_timeout) begin
+      hs_seen_q <= 1'b1;
+    end
+  end
+
   // Mission mode only through reset, with scan enable low
   a_mission_through_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $fell(
@@ -60,24 +81,24 @@ module bdf_top_checker #(
   // Scan enable stays low outside test mode
   a_no_scan_in_mission :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      !cut_test_mode |-> (cut_se == {NUM_DOMAINS{1'b0}}));
+      (cut_se & ~cut_domain_test) == {NUM_DOMAINS{1'b0}});
 
   // The tester channels are quiet in mission mode
   a_channels_quiet_in_mission :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      !cut_test_mode |-> chan_out == '0 && !chan_strobe);
+      !test_any |-> chan_out == '0 && !chan_strobe);
 
   // Reset request only from test state with scan off
   a_request_from_test :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $rose(
       rst_req
-  ) |-> cut_test_mode && (cut_se == {NUM_DOMAINS{1'b0}}));
+  ) |-> test_any && (cut_se == {NUM_DOMAINS{1'b0}}));
 
   // The memory BIST ports are quiet in mission mode, so no collar sees a selection or an
   // operation while its memory belongs to the CUT logic
   a_memory_bist_quiet_in_mission :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      !cut_test_mode |-> mbist_mem_sel == '0 && mbist_cmd_op == '0 && mbist_cmd_addr == '0 &&
+      !test_any |-> mbist_mem_sel == '0 && mbist_cmd_op == '0 && mbist_cmd_addr == '0 &&
       !mbist_cmd_data && mbist_cmd_background == '0 && mbist_cmd_element == '0 &&
       !mbist_cmd_pass && !mbist_cmd_repair && !mbist_chain_si);
 
@@ -86,11 +107,11 @@ module bdf_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
       mb_active |-> cut_test_mode && cut_se == '0 && cut_tp_ctrl_en == '0 && cut_tp_obs_en == '0);
 
-  // Request released only after the CUT left test mode
+  // Request released only after the CUT left test mode, or by a retry
   a_release_after_mission :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $fell(
       rst_req
-  ) |-> !cut_test_mode);
+  ) |-> !test_any || hs_seen_q);
 
   // The tester channels are quiet in stream mode
   a_channels_quiet_in_stream :
