@@ -686,6 +686,10 @@ Invariants
      - ``bdf_occ_checker``, ``bdf_shift_checker`` and the pulse monitor of ``dv/top``
    * - mission mode only through reset, with scan enable low
      - ``bdf_top_checker``, ``bdf_seq_checker`` and the exit checks of ``dv/top``
+   * - mission mode of each domain only through its own reset, with scan enable low
+     - ``bdf_domain_checker`` (``a_domain_mission_through_reset``, ``a_domain_scan_in_test``)
+   * - in a run of ``D`` every other domain keeps its clock and sees no scan enable, test mode, isolation, reset or test point from the block
+     - ``bdf_domain_checker`` (``a_other_*``) and the ``domain`` proof
 
 Corner cases
 ============
@@ -824,10 +828,10 @@ figure.
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in five bound cover checkers and in
+The cover points are ``cover property`` statements in six bound cover checkers and in
 ``bdf_shift_checker``. ``bdf_seq_cover`` is bound to ``bdf_seq`` in the top level and in the
-sequencer benches, and ``bdf_top_cover`` to ``bdf_lbist_top``. ``bdf_mbist_cover`` is bound
-to ``bdf_mbist_ctrl`` and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the
+sequencer benches, and ``bdf_top_cover`` and ``bdf_domain_cover`` to ``bdf_lbist_top``.
+``bdf_mbist_cover`` is bound to ``bdf_mbist_ctrl`` and ``bdf_mbist_collar_cover`` to every ``bdf_mbist_collar``, in the
 top level and in the two memory BIST benches (``rtl/sva/bdf_mbist_cover_bind.sv``).
 ``bdf_ssn_cover`` is bound to ``bdf_ssn`` (``rtl/sva/bdf_ssn_bind.sv``).
 ``bdf_shift_checker`` is bound to ``bdf_lbist_top`` and placed in the clock controller
@@ -879,6 +883,8 @@ points to the checker and to the list.
      - each stream configuration error code (timeout, overrun, field, receive off, transmit off, bandwidth), an abort arriving in the stream entry wait, and an abort raised by a stream error
    * - stream waits
      - a load, INIT and raw unload wait of the shift controller without an abort, and an abort arriving in each of them, the one in the INIT wait with a capture pending
+   * - run of one domain
+     - each entry step (isolate, close, test mode, scan on) and exit step (stop, request, release, unisolate, end request, idle) of ``D``, a handshake retry in a run of ``D`` and in a whole-chip run, each refusal code from 25 to 28, and an abort of a run of ``D`` by the ABORT key, the timeout and a TAP reset
 
 Results
 -------
@@ -1053,6 +1059,18 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        3 cycles.
      - ``abc bmc3``
      - 90 cycles, bounded
+   * - ``domain``
+     - ``bdf_seq`` (with ``bdf_seq_rerun``), ``bdf_shift_ctrl``, ``bdf_occ``,
+       ``bdf_tp_ctrl``; 2 sessions, 2 domains, 2 control and 2 observe points, ``L`` = 2
+     - In a run of ``D``, from the START edge until idle, every other domain's gate enable
+       is high and its capture hit, ``cut_se``, ``cut_domain_test``, ``cut_iso``,
+       ``rst_domains`` and test point enables are low. The scope covers every busy cycle
+       of the run. START, ABORT, the TAP reset level, ``rst_ack``, and the scope and ``D``
+       taken at each START are free, so every abort, handshake timeout and retry timing
+       is included. ``D`` may be at or above ``NUM_DOMAINS``. The run timeout is off,
+       because it takes the same abort path as the ABORT key.
+     - ``abc pdr``
+     - unbounded
    * - ``lock``
      - ``bdf_apb_slave``, ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers
      - Two register files see the same traffic, except that every write under the lock
@@ -1233,6 +1251,14 @@ wrapper, every one of the six still failed a property of the table above (held w
 above 4, a head word while emptying, or a count above the held words) within 25 s. The
 whole ``make formal-faults`` has not been run since.
 
+``domain`` passed in 276 s with ``dv/formal/run.py domain`` on the shared machine, and
+``dv/formal/run.py --faults F25 F26`` caught both rows in 21 s and 10 s. F25 takes the
+held-open term out of the gate enable, and F26 raises test mode on every domain in a run
+of one domain. The same proof at 3 domains and 3 points of each kind also passed, in
+611 s under a load average near 20, which is too close to the limit for ``make formal``.
+Abc ``pdr`` proves the property unbounded, so it covers the handshake timeout of 65,536
+cycles and the retry after it, which no bounded run of this size reaches.
+
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
 in any time step. The wrapper models the segments (one request at a time, held until its
@@ -1308,6 +1334,10 @@ Each property is also a concurrent assertion in a bound checker of
      - ``bdf_exit_checker``: ``exit_run_reports``, and ``exit_abort_bounded``, which
        limits the time from an ABORT in test mode to ``rst_req`` to
        (``MAX_CHAIN_LEN`` + 4) x 8 + 272 cycles
+   * - ``domain``
+     - ``bdf_domain_checker``: ``a_other_gate_open``, ``a_other_outputs_low``,
+       ``a_other_no_pulse``, ``a_other_tp_ctrl_off``, ``a_other_tp_obs_off``,
+       ``a_scope_from_start``
    * - ``lock``
      - ``bdf_lock_checker``: ``lock_no_table_write``, ``lock_registers_hold``,
        ``lock_sticky_not_cleared``, ``lock_apb_write_refused``, ``lock_bridge_write_refused``

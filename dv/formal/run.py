@@ -33,6 +33,7 @@ class Proof:
 # allows a minute more for the tool flow. A proof with a known issue must keep failing, so
 # a pass is reported as an error as well as a time-out.
 PROOFS = [
+    Proof("domain", "domain.sby", "", 600),
     Proof("lock", "lock.sby", "", 300),
     Proof("async_fifo", "async_fifo.sby", "order", 600),
     Proof("async_fifo_time", "async_fifo.sby", "time", 600),
