@@ -1256,8 +1256,9 @@ whole ``make formal-faults`` has not been run since.
 held-open term out of the gate enable, and F26 raises test mode on every domain in a run
 of one domain. The same proof at 3 domains and 3 points of each kind also passed, in
 611 s under a load average near 20, which is too close to the limit for ``make formal``.
-Abc ``pdr`` proves the property unbounded, so it covers the handshake timeout of 65,536
-cycles and the retry after it, which no bounded run of this size reaches.
+The ``abc pdr`` engine proves the property unbounded, so it covers the handshake
+timeout of 65,536 cycles and the retry after it, which no bounded run of this size
+reaches.
 
 The two clocks of the bridge proof are free inputs in sby's multiclock mode, so ``clk``
 and ``tck`` may have any ratio and phase, and ``rst_n`` and ``trst_n`` may fall and rise
