@@ -2673,9 +2673,7 @@ A run of one domain is checked as a whole-chip run, with the codes below added. 
 is checked after code 4 and before the stream codes 19 to 21. Each session of a run of
 one domain is checked for codes 26, 27 and 28 in this order before any other code of the
 session, and its other codes follow as for a whole-chip run. Stream mode changes none of
-these rules. A refused run leaves every CUT-side output unchanged. ``rst_domains``, which goes to
-the reset controller and not to the CUT, shows bit ``D`` from the START edge until the
-refusal returns the block to idle, while ``rst_req`` stays low.
+these rules. A refused run leaves every CUT-side output unchanged.
 
 .. list-table::
    :header-rows: 1
