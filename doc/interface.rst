@@ -2771,7 +2771,8 @@ A handshake timeout in a run of ``D`` leaves ``D`` stopped and isolated and ever
 domain running, and in a whole-chip run leaves the chip in test. In both scopes the
 ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` to rise
 after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
-``K`` drops ``rst_req`` at ``K + 1``. ``rst_req`` rises again at the first edge after
+``K`` (the edge at which ``PREADY`` rises, one edge before the APB transfer completes)
+drops ``rst_req`` at ``K + 1``. ``rst_req`` rises again at the first edge after
 ``K + 1`` at which the synchronized ``rst_ack`` is low, with ``rst_domains`` unchanged,
 and the handshake timeout of that wait starts again. The exit then continues as above.
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
