@@ -233,6 +233,14 @@ BUILDS = {
               x_mode=X_UNKNOWN, simulator="icarus", memories=SMALL_MEMORIES),
         replace(Build("small_pipe2", "rtl/bdf_lbist_small.f", memories=SMALL_MEMORIES),
                 mbist_pipe=2),
+
+        # Eight domains whose longest chains differ, for the pattern period of a run of
+        # one domain
+        replace(sweep("eight_domains", ONE_MEMORY, 1, NUM_CHAINS=16, MAX_CHAIN_LEN=64, NUM_CHANNELS=2,
+                      NUM_DOMAINS=8, PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=2, NUM_SEEDS=4,
+                      GOLDEN_DEPTH=16, NUM_TP_CTRL=8, NUM_TP_OBS=8,
+                      DOMAIN_CHAIN_LEN=[64, 56, 48, 40, 64, 56, 48, 40]),
+                cut_unequal=1, build_args=()),
         sweep("two_cells", ONE_MEMORY, 4, NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=16,
               NUM_TP_CTRL=0, NUM_TP_OBS=0),

@@ -1,0 +1,1182 @@
+# Run of one domain tests
+
+from dataclasses import dataclass, field, replace
+from typing import List, Optional
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly
+
+from dv.model import build_params, config_check, regs, timeline
+from dv.model.regs import Globals, Session
+from dv.top.jtag_tests import JtagTest
+from dv.top.run_check import ERROR_LIMIT, TAIL_MIN, RunPlan, locate, pack_bits
+from dv.top.tb_env import (
+    CLOCK_PERIOD_PS,
+    HALF_PERIOD_PS,
+    HANDSHAKE_LIMIT,
+    SignalLog,
+    current_cycle,
+    edge_time,
+    read_value,
+    wait_cycles,
+    wait_until,
+)
+from dv.top.top_tests import SIM_TIMEOUT_MS, BdfTest
+
+DOMAIN_SIGNALS = ("cut_domain_test", "cut_iso", "rst_domains")
+STATUS_SCOPE = regs.STATUS_SCOPE
+STATUS_DOMAIN_LSB = regs.STATUS_DOMAIN_LSB
+SCOPE_CODES = (25, 26, 27, 28)
+TWIN_COUNTER_BITS = 32
+
+# Three capture pulses per domain and the X chains masked, as the reference CUT is run
+REFERENCE_PROGRAM = dict(pulse_count=[3] * 8, pulse_start=[0] * 8)
+REFERENCE_DOMAINS = 0b0111
+
+# A level that changes at a falling edge is first sampled at the next rising edge
+
+
+def port_edge(time_ps):
+    return time_ps // CLOCK_PERIOD_PS + 1
+
+
+def bit(value, index):
+    return (value >> index) & 1
+
+
+def rises_of(log, index, start_edge, end_edge=None):
+    end = None if end_edge is None else edge_time(end_edge)
+    return [t // CLOCK_PERIOD_PS for t in log.bit_edges(index, True, edge_time(start_edge), end)]
+
+
+def falls_of(log, index, start_edge, end_edge=None):
+    end = None if end_edge is None else edge_time(end_edge)
+    return [t // CLOCK_PERIOD_PS for t in log.bit_edges(index, False, edge_time(start_edge), end)]
+
+
+@dataclass
+class DomainPlan:
+    """What a run of one domain is expected to do, with the edges the test already knows."""
+
+    domain: int
+    plan: RunPlan
+    retry_edges: List[int] = field(default_factory=list)
+    reset_edge: Optional[int] = None
+
+
+@dataclass
+class DomainReport:
+    errors: List[str] = field(default_factory=list)
+    isolate_edge: Optional[int] = None
+    stop_edge: Optional[int] = None
+    release_edge: Optional[int] = None
+    idle_edge: Optional[int] = None
+    anchors: List[Optional[int]] = field(default_factory=list)
+    periods: dict = field(default_factory=dict)
+    slices_checked: int = 0
+    unload_bits_checked: int = 0
+
+    def error(self, message):
+        self.errors.append(message)
+
+
+class DomainChecker:
+    """Compares the logged ports of one run of domain D with the specification's entry and
+    exit tables and with the model's timeline and scan data."""
+
+    def __init__(self, logs, params, tables):
+        self.logs = logs
+        self.params = params
+        self.tables = tables
+        self.num_domains = params["NUM_DOMAINS"]
+        self.all_ones = (1 << self.num_domains) - 1
+
+    def pulses(self, domain, first_edge, last_edge):
+        return rises_of(self.logs["cut_clk"], domain, first_edge, last_edge)
+
+    def check(self, dplan, end_edge):
+        report = DomainReport()
+        plan, domain = dplan.plan, dplan.domain
+        if not plan.entered:
+            self.check_untouched(report, plan.start_edge, end_edge, "refused run")
+            return report
+
+        # Find the isolate step and check the entry
+        iso_rises = rises_of(self.logs["cut_iso"], domain, plan.start_edge, end_edge)
+        if not iso_rises:
+            report.error(f"cut_iso[{domain}] never rose")
+            return report
+        isolate = report.isolate_edge = iso_rises[0]
+        self.check_entry(plan, domain, report, isolate)
+
+        # Find the release and the idle edge
+        test_falls = falls_of(self.logs["cut_domain_test"], domain, isolate, end_edge)
+        report.release_edge = test_falls[0] if test_falls else None
+        restored = [t // CLOCK_PERIOD_PS for t, _, new in
+                    self.logs["rst_domains"].changes(edge_time(isolate), edge_time(end_edge))
+                    if new == self.all_ones]
+        report.idle_edge = restored[0] if restored else None
+
+        # With one domain rst_domains never changes, so take idle from the fall of rst_ack
+        if 1 << domain == self.all_ones and report.release_edge is not None:
+            drops = [t for t, _, new in self.logs["rst_ack"].changes(
+                edge_time(report.release_edge), edge_time(end_edge)) if not new]
+            report.idle_edge = timeline.synchronized_edge(port_edge(drops[0])) if drops else None
+        if dplan.reset_edge is not None:
+            last_edge = dplan.reset_edge
+        elif report.idle_edge is not None:
+            last_edge = report.idle_edge
+        else:
+            last_edge = end_edge
+        if plan.released and report.idle_edge is None and dplan.reset_edge is None:
+            report.error("rst_domains never returned to all ones")
+
+        # Compare D's pulses, scan enable, test points and scan data up to the exit
+        if dplan.reset_edge is None:
+            cycle_end = report.release_edge if report.release_edge is not None else last_edge
+            last_pulse = self.check_pulses(plan, domain, report, isolate, cycle_end)
+            self.check_scan_enable(plan, domain, report, isolate, cycle_end, last_pulse)
+            self.check_test_points(plan, domain, report, isolate, last_edge)
+            self.check_scan_data(plan, domain, report)
+            self.check_exit(dplan, report, last_edge)
+
+        # Keep every other domain running and untouched, and both invariants in every domain
+        self.check_scope(dplan, report, last_edge)
+        self.check_others(domain, report, plan.start_edge, last_edge)
+        self.check_invariants(report, plan.start_edge, last_edge)
+        return report
+
+    def check_scope(self, dplan, report, last_edge):
+        """rst_domains names D alone from the START edge until idle or rst_n."""
+        plan, domain = dplan.plan, dplan.domain
+        if 1 << domain == self.all_ones:
+            return
+        changes = [(t, new) for t, _, new in self.logs["rst_domains"].changes(
+            edge_time(plan.start_edge), edge_time(last_edge))]
+        expected_end = last_edge if dplan.reset_edge is None else None
+        first_ok = changes and changes[0][1] == 1 << domain \
+            and plan.start_edge <= changes[0][0] // CLOCK_PERIOD_PS <= plan.start_edge + 1
+        last = changes[-1] if changes else None
+        end_ok = len(changes) == 2 and last[1] == self.all_ones and (
+            expected_end is None or last[0] // CLOCK_PERIOD_PS == expected_end)
+        if not (first_ok and end_ok):
+            report.error(f"rst_domains changes {[(t // CLOCK_PERIOD_PS, hex(v)) for t, v in changes]}, "
+                         f"expected {1 << domain:#x} from the START edge {plan.start_edge} and all "
+                         f"ones again at {expected_end if expected_end is not None else 'rst_n'}")
+
+    def check_untouched(self, report, start_edge, end_edge, label):
+        """No CUT-side output changes and every domain keeps its mission clock."""
+        for name in DOMAIN_SIGNALS + ("cut_test_mode", "cut_se", "cut_si", "cut_tp_ctrl_en",
+                                      "cut_tp_obs_en", "rst_req", "chan_strobe"):
+            changes = self.logs[name].changes(edge_time(start_edge), edge_time(end_edge))
+            if changes:
+                report.error(f"{label}: {name} changed at edge {changes[0][0] // CLOCK_PERIOD_PS} "
+                             f"from {changes[0][1]:#x} to {changes[0][2]:#x}")
+        for d in range(self.num_domains):
+            pulses = self.pulses(d, start_edge, end_edge)
+            if pulses != list(range(start_edge, end_edge + 1)):
+                missing = sorted(set(range(start_edge, end_edge + 1)) - set(pulses))
+                report.error(f"{label}: cut_clk[{d}] missed {len(missing)} edges, first "
+                             f"{missing[:4]}")
+
+    def check_entry(self, plan, domain, report, isolate):
+        limit = 8 + 8 * plan.run.sessions + 2
+        if isolate - plan.start_edge > limit:
+            report.error(f"cut_iso[{domain}] rose {isolate - plan.start_edge} cycles after "
+                         f"START, more than the check allows ({limit})")
+        entry = timeline.domain_entry_edges(isolate)
+        pulses = self.pulses(domain, isolate, entry["scan_on"])
+        expected = list(range(isolate, entry["close"] + 1))
+        if pulses != expected:
+            report.error(f"entry: cut_clk[{domain}] pulsed at {pulses} from the isolate edge "
+                         f"{isolate}, expected mission pulses {expected} and then none")
+        test_rises = rises_of(self.logs["cut_domain_test"], domain, plan.start_edge)
+        if test_rises[:1] != [entry["test_mode"]]:
+            report.error(f"cut_domain_test[{domain}] rose at {test_rises[:1]}, expected "
+                         f"{entry['test_mode']}")
+        scope = self.logs["rst_domains"].after_edge(isolate)
+        if scope != 1 << domain:
+            report.error(f"rst_domains is {scope:#x} at the isolate edge, expected "
+                         f"{1 << domain:#x}")
+
+    def check_pulses(self, plan, domain, report, isolate, end_edge):
+        """Anchor every session at D's first shift pulse and compare D's pulses."""
+        observed = self.pulses(domain, timeline.domain_entry_edges(isolate)["test_mode"], end_edge)
+        expected = []
+        cursor = timeline.domain_entry_edges(isolate)["scan_on"]
+        for session_plan in plan.sessions:
+            relative = session_plan.clock_edges(domain)
+            later = [edge for edge in observed if edge > cursor]
+            if not relative or not later:
+                if relative:
+                    report.error(f"session {session_plan.index} never pulsed")
+                report.anchors.append(None)
+                break
+            anchor = min(later)
+            report.anchors.append(anchor)
+            gap = session_plan.timeline.window + (TAIL_MIN if session_plan.index else 0)
+            if anchor - cursor < gap:
+                report.error(f"session {session_plan.index} starts {anchor - cursor} cycles "
+                             f"after the previous activity, expected at least {gap}")
+            expected += [anchor + edge for edge in relative]
+            cursor = anchor + relative[-1]
+            report.periods[session_plan.index] = self.measure_periods(
+                domain, [edge for edge in observed if anchor <= edge <= cursor])
+        if observed != expected:
+            extra = sorted(set(observed) - set(expected))
+            missing = sorted(set(expected) - set(observed))
+            report.error(f"cut_clk[{domain}]: {len(observed)} pulses observed, {len(expected)} "
+                         f"expected, first unexpected {extra[:4]}, first missing {missing[:4]}")
+        return cursor
+
+    def measure_periods(self, domain, pulses):
+        """Distances between the first shift pulses of successive loads, every L_D-th pulse
+        taken under scan enable."""
+        se_log = self.logs["cut_se"]
+        shifts = [edge for edge in pulses if bit(se_log.before_edge(edge), domain)]
+        starts = shifts[::self.tables["DOMAIN_CHAIN_LEN"][domain]]
+        return sorted({b - a for a, b in zip(starts, starts[1:])})
+
+    def check_scan_enable(self, plan, domain, report, isolate, end_edge, last_pulse):
+        log = self.logs["cut_se"]
+        observed = [(t // CLOCK_PERIOD_PS, bit(new, domain)) for t, old, new in
+                    log.changes(edge_time(plan.start_edge), edge_time(end_edge))
+                    if bit(old ^ new, domain)]
+        if not observed or observed[-1][1] != 0:
+            report.error(f"cut_se[{domain}] did not end low: {observed[-3:]}")
+            return
+        stop = report.stop_edge = observed[-1][0]
+        if stop - last_pulse < (1 if plan.aborted else TAIL_MIN):
+            report.error(f"stop {stop - last_pulse} cycles after the last pulse")
+        expected = [(timeline.domain_entry_edges(isolate)["scan_on"], 1)]
+        for session_plan, anchor in zip(plan.sessions, report.anchors):
+            if anchor is not None:
+                expected += [(anchor + edge, value) for edge, value in
+                             session_plan.se_changes(domain)]
+        expected.append((stop, 0))
+        if observed != expected:
+            index = next((i for i, (a, b) in enumerate(zip(observed, expected)) if a != b),
+                         min(len(observed), len(expected)))
+            report.error(f"cut_se[{domain}]: change {index} is "
+                         f"{observed[index] if index < len(observed) else 'missing'}, expected "
+                         f"{expected[index] if index < len(expected) else 'none'}")
+
+    def check_test_points(self, plan, domain, report, isolate, last_edge):
+        """Session 0's enables at the test mode step, each later session's in its lead-in,
+        and none from the release on."""
+        for name, key, table in (("cut_tp_ctrl_en", "tp_ctrl", "TP_CTRL_DOMAIN"),
+                                 ("cut_tp_obs_en", "tp_obs", "TP_OBS_DOMAIN")):
+            own = sum(1 << i for i, d in enumerate(self.tables[table]) if d == domain)
+            log = self.logs[name]
+            changes = [(t // CLOCK_PERIOD_PS, new) for t, _, new in
+                       log.changes(edge_time(plan.start_edge), edge_time(last_edge))]
+            steps, previous = [], 0
+            for session_plan in plan.sessions:
+                value = getattr(session_plan.session, key) & own
+                if value != previous:
+                    steps.append(value)
+                    previous = value
+            if report.release_edge is not None and previous:
+                steps.append(0)
+            if [value for _, value in changes] != steps:
+                report.error(f"{name}: values {[hex(v) for _, v in changes]}, expected "
+                             f"{[hex(v) for v in steps]}")
+                continue
+            if changes and plan.sessions and getattr(plan.sessions[0].session, key) & own:
+                test_mode = timeline.domain_entry_edges(isolate)["test_mode"]
+                if changes[0][0] != test_mode:
+                    report.error(f"{name} took session 0's enables at edge {changes[0][0]}, "
+                                 f"expected {test_mode}")
+            if report.release_edge is not None and previous and changes[-1][0] != report.release_edge:
+                report.error(f"{name} cleared at edge {changes[-1][0]}, expected the release "
+                             f"edge {report.release_edge}")
+
+    def check_scan_data(self, plan, domain, report):
+        """cut_si on every chain and cut_so on D's chains against the model's trace."""
+        si_log, so_log = self.logs["cut_si"], self.logs["cut_so"]
+        own = sum(1 << c for c, d in enumerate(self.tables["CHAIN_DOMAIN"]) if d == domain)
+        mismatches = 0
+        for session_plan, anchor in zip(plan.sessions, report.anchors):
+            if anchor is None or plan.result is None or session_plan.index >= len(plan.result.sessions):
+                continue
+            trace = plan.result.sessions[session_plan.index].trace
+            load_timeline = session_plan.timeline
+            length = load_timeline.length
+            period, div, half = load_timeline.period, load_timeline.div, load_timeline.half
+            for load in range(min(session_plan.loads, len(trace.load_slices))):
+                origin = anchor + load * period
+                expected = pack_bits(trace.load_slices[load])
+                for t in range(length):
+                    report.slices_checked += 1
+                    observed = si_log.before_edge(origin + t * div)
+                    if observed != expected[t]:
+                        mismatches += 1
+                        if mismatches <= ERROR_LIMIT:
+                            report.error(f"cut_si session {session_plan.index} load {load} "
+                                         f"slice {t}: {observed:#x}, expected {expected[t]:#x}")
+                if load == 0 or load >= len(trace.unload_slices):
+                    continue
+                unload = trace.unload_slices[load]
+                values = pack_bits(unload == 1)
+                known = pack_bits(unload != 2)
+                for t in range(length):
+                    mask = known[t] & own
+                    observed = so_log.before_edge(origin + t * div - half)
+                    report.unload_bits_checked += bin(mask).count("1")
+                    if (observed ^ values[t]) & mask:
+                        mismatches += 1
+                        if mismatches <= ERROR_LIMIT:
+                            report.error(f"cut_so session {session_plan.index} load {load} "
+                                         f"slice {t}: {observed:#x}, expected {values[t]:#x} "
+                                         f"under {mask:#x}")
+        if mismatches > ERROR_LIMIT:
+            report.error(f"{mismatches} scan data mismatches in all")
+
+    def check_exit(self, dplan, report, last_edge):
+        plan, domain = dplan.plan, dplan.domain
+        stop = report.stop_edge
+        if stop is None:
+            return
+        request = [(t // CLOCK_PERIOD_PS, new) for t, _, new in
+                   self.logs["rst_req"].changes(edge_time(stop), edge_time(last_edge + 4))]
+        rises = [edge for edge, value in request if value]
+        falls = [edge for edge, value in request if not value]
+        if rises[:1] != [stop + 1]:
+            report.error(f"rst_req rose at {rises[:1]}, expected {stop + 1}")
+        for rise in rises:
+            scope = self.logs["rst_domains"].after_edge(rise)
+            if scope != 1 << domain:
+                report.error(f"rst_domains is {scope:#x} when rst_req rises at {rise}, expected "
+                             f"{1 << domain:#x}")
+
+        # Check each retry: rst_req falls at K + 1 and rises once the synchronized rst_ack is low
+        ack_log = self.logs["rst_ack"]
+        for index, taken in enumerate(dplan.retry_edges):
+            drops = [t for t, _, new in ack_log.changes(edge_time(stop), edge_time(taken + 1))
+                     if not new]
+            retry = timeline.handshake_retry_edges(taken, port_edge(drops[-1]) if drops else None)
+            if retry["request_low"] not in falls:
+                report.error(f"retry {index} taken at edge {taken}: rst_req fell at "
+                             f"{[e for e in falls if e > taken][:1]}, expected "
+                             f"{retry['request_low']}")
+            if retry["request_high"] not in rises:
+                report.error(f"retry {index}: rst_req rose at "
+                             f"{[e for e in rises if e > taken][:1]}, expected "
+                             f"{retry['request_high']}")
+        if not plan.released:
+            if report.release_edge is not None:
+                report.error(f"cut_domain_test[{domain}] fell at {report.release_edge} without "
+                             "rst_ack")
+            return
+
+        # Take the exit steps from the rst_ack edges of the last request
+        release = report.release_edge
+        last_rise = max([edge for edge in rises if release is None or edge < release],
+                        default=stop)
+        acks = [t for t, _, new in ack_log.changes(edge_time(last_rise)) if new]
+        if release is None or not acks:
+            report.error(f"no release: cut_domain_test[{domain}] fell at {release}, rst_ack "
+                         f"rose at {acks[:1]}")
+            return
+        drops = [t for t, _, new in ack_log.changes(acks[0]) if not new]
+        exit_edges = timeline.domain_exit_edges(stop, port_edge(acks[0]),
+                                                port_edge(drops[0]) if drops else None)
+        if release != exit_edges["release"]:
+            report.error(f"release at edge {release}, expected {exit_edges['release']} for "
+                         f"rst_ack rising at {acks[0]} ps")
+        clocks = self.pulses(domain, release, release + 2)
+        if clocks != [release + 1, release + 2]:
+            report.error(f"cut_clk[{domain}] pulsed at {clocks} after the release at {release}, "
+                         f"expected {[release + 1, release + 2]}")
+        iso_falls = falls_of(self.logs["cut_iso"], domain, release)
+        if iso_falls[:1] != [exit_edges["unisolate"]]:
+            report.error(f"cut_iso[{domain}] fell at {iso_falls[:1]}, expected "
+                         f"{exit_edges['unisolate']}")
+        end_request = [edge for edge in falls if edge >= release]
+        if end_request[:1] != [exit_edges["end_request"]]:
+            report.error(f"rst_req fell at {end_request[:1]}, expected "
+                         f"{exit_edges['end_request']}")
+        if exit_edges["idle"] is not None and report.idle_edge != exit_edges["idle"]:
+            report.error(f"idle at {report.idle_edge} (rst_domains all ones), expected "
+                         f"{exit_edges['idle']} for rst_ack falling at {drops[0]} ps")
+
+    def check_others(self, domain, report, start_edge, last_edge):
+        """Every other domain keeps its clock and sees no control bit from the block."""
+        other = self.all_ones & ~(1 << domain)
+        for name in ("cut_se", "cut_domain_test", "cut_iso"):
+            log = self.logs[name]
+            if log.before_edge(start_edge) & other:
+                report.error(f"{name} is {log.before_edge(start_edge):#x} at START")
+            for t, _, new in log.changes(edge_time(start_edge), edge_time(last_edge)):
+                if new & other:
+                    report.error(f"{name} is {new:#x} at edge {t // CLOCK_PERIOD_PS}, with "
+                                 f"bits of running domains")
+                    break
+        for name, table in (("cut_tp_ctrl_en", "TP_CTRL_DOMAIN"), ("cut_tp_obs_en", "TP_OBS_DOMAIN")):
+            foreign = sum(1 << i for i, d in enumerate(self.tables[table]) if d != domain)
+            for t, _, new in self.logs[name].changes(edge_time(start_edge), edge_time(last_edge)):
+                if new & foreign:
+                    report.error(f"{name} is {new:#x} at edge {t // CLOCK_PERIOD_PS}, with "
+                                 f"points of running domains")
+                    break
+        if self.logs["cut_test_mode"].changes(edge_time(start_edge), edge_time(last_edge)):
+            report.error("cut_test_mode changed in a run of one domain")
+        for d in range(self.num_domains):
+            if d == domain:
+                continue
+            pulses = self.pulses(d, start_edge, last_edge)
+            if pulses != list(range(start_edge, last_edge + 1)):
+                missing = sorted(set(range(start_edge, last_edge + 1)) - set(pulses))
+                report.error(f"cut_clk[{d}] missed {len(missing)} edges of the run, first "
+                             f"{missing[:4]}")
+
+    def check_invariants(self, report, start_edge, last_edge):
+        """cut_domain_test[d] falls only under rst_n or rst_ack with rst_domains[d], and with
+        cut_se[d] low; cut_se[d] is high only with cut_domain_test[d]."""
+        test_log, se_log = self.logs["cut_domain_test"], self.logs["cut_se"]
+        for d in range(self.num_domains):
+            for t in test_log.bit_edges(d, False, edge_time(start_edge), edge_time(last_edge)):
+                reset = not self.logs["rst_n"].at(t)
+                acknowledged = self.logs["rst_ack"].at(t) and bit(self.logs["rst_domains"].before(t), d)
+                if not (reset or acknowledged):
+                    report.error(f"cut_domain_test[{d}] fell at {t} ps without rst_n or rst_ack "
+                                 "with its rst_domains bit")
+                if bit(se_log.at(t), d):
+                    report.error(f"cut_domain_test[{d}] fell at {t} ps with cut_se[{d}] high")
+            for t in se_log.bit_edges(d, True, edge_time(start_edge), edge_time(last_edge)):
+                if not bit(test_log.at(t), d):
+                    report.error(f"cut_se[{d}] rose at {t} ps with cut_domain_test[{d}] low")
+
+
+class DomainBase(BdfTest):
+    """Runs of one domain against the model, with the mission twin beside the CUT."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.tables = self.domain_tables()
+        self.domain_checker = None
+
+    def domain_tables(self):
+        """The model's domain tables of this build and CUT, also put into the parameters so
+        that every timeline is taken at L_D."""
+        tables = build_params.domain_tables({**self.params, **self.cut_model.model_params()})
+        self.params.update(tables)
+        return tables
+
+    async def run_phase(self):
+        dut = cocotb.top
+        dut.twin_check_en.value = 0
+        for name in DOMAIN_SIGNALS:
+            if name not in self.env.cut.logs:
+                self.env.cut.logs[name] = SignalLog(getattr(dut, name))
+                cocotb.start_soon(self.env.cut.logs[name].watch())
+        self.domain_checker = DomainChecker(self.env.cut.logs, self.params, self.tables)
+        await super().run_phase()
+
+    # Configuration
+
+    def domains_with_chains(self):
+        return sorted(set(self.tables["CHAIN_DOMAIN"]))
+
+    def own_points(self, kind, domain):
+        table = "TP_CTRL_DOMAIN" if kind == "NUM_TP_CTRL" else "TP_OBS_DOMAIN"
+        return sum(1 << i for i, d in enumerate(self.tables[table]) if d == domain)
+
+    def domain_session(self, domain, **fields):
+        """A BIST session on domain alone, with random enables of its own test points."""
+        values = dict(domains=1 << domain, patterns=3,
+                      tp_ctrl=self.tp_value("NUM_TP_CTRL") & self.own_points("NUM_TP_CTRL", domain),
+                      tp_obs=self.tp_value("NUM_TP_OBS") & self.own_points("NUM_TP_OBS", domain))
+        if self.build.ref_cut:
+            values.update(REFERENCE_PROGRAM)
+        values.update(fields)
+        return Session(**values)
+
+    def static_mask(self):
+        return self.cut_model.static_mask() if self.build.ref_cut else 0
+
+    def domain_run(self, domain, sessions, **fields):
+        values = dict(sessions=len(sessions), seeds=self.random_seeds(), scope=1, domain=domain,
+                      static_mask=self.static_mask())
+        values.update(fields)
+        return Globals(**values)
+
+    def padded(self, sessions):
+        return sessions + [sessions[-1]] * (self.params["NUM_SESSIONS"] - len(sessions))
+
+    # Mission twin
+
+    def twin_enable(self, mask):
+        cocotb.top.twin_check_en.value = mask
+
+    def twin_counts(self):
+        value = read_value(cocotb.top.twin_diffs)
+        counter = (1 << TWIN_COUNTER_BITS) - 1
+        return [(value >> (TWIN_COUNTER_BITS * d)) & counter
+                for d in range(self.params["NUM_DOMAINS"])]
+
+    async def twin_settled(self, label, cycles=64):
+        """Compare every domain with the twin for some cycles and expect no difference."""
+        self.twin_enable(0)
+        await wait_cycles(2)
+        self.twin_enable(self.all_domains())
+        await wait_cycles(cycles)
+        counts = self.twin_counts()
+        self.expect(not any(counts), f"{label}: twin differences per domain {counts} over "
+                                     f"{cycles} mission cycles")
+        self.twin_enable(0)
+        return counts
+
+    # Runs
+
+    def domain_plan(self, domain, run, sessions, result, start_edge, abort=None, **flags):
+        return DomainPlan(domain, self.plan(run, sessions, result, start_edge, abort=abort, **flags))
+
+    async def check_status(self, domain, label):
+        """STATUS while busy: busy, scope 1, D, and test mode as cut_domain_test shows it."""
+        transfer = await self.regs.access(False, regs.STATUS)
+        status = transfer.prdata
+        if not status & regs.STATUS_BUSY:
+            return False
+        self.expect(status & STATUS_SCOPE and (status >> STATUS_DOMAIN_LSB) & 7 == domain,
+                    f"{label}: STATUS {status:#x} while busy, expected scope 1 and D {domain}")
+        log = self.env.cut["cut_domain_test"]
+        window = log.changes(edge_time(transfer.setup_edge - 2), edge_time(transfer.complete_edge))
+        if not window:
+            expected = int(bool(log.before_edge(transfer.complete_edge)))
+            self.expect(bool(status & regs.STATUS_TEST_MODE) == bool(expected),
+                        f"{label}: STATUS {status:#x} bit 1 with cut_domain_test "
+                        f"{log.before_edge(transfer.complete_edge):#x}")
+        return True
+
+    async def wait_domain_idle(self, domain, limit_cycles, label):
+        """Poll STATUS until busy falls, checking the scope fields on every read."""
+        deadline = current_cycle() + limit_cycles
+        reads = 0
+        while await self.check_status(domain, label):
+            reads += 1
+            if current_cycle() > deadline:
+                raise AssertionError(f"{label}: still busy after {limit_cycles} cycles")
+            await wait_cycles(64)
+        return reads
+
+    async def finish_domain(self, dplan, label):
+        """Check a finished run of one domain and read every result back."""
+        report = self.domain_checker.check(dplan, current_cycle())
+        for message in report.errors:
+            self.fail(f"{label}: {message}")
+        plan = dplan.plan
+        self.mirror.apply_run(plan.result, config_error=not plan.entered)
+        self.env.scoreboard.mode = "idle"
+        await self.read_results()
+        await wait_cycles(2)
+        irq_en = self.mirror.value(regs.IRQ_EN)[0]
+        expected_irq = int(bool(self.mirror.sticky & irq_en))
+        self.expect(self.env.cut["irq"].value == expected_irq,
+                    f"{label}: irq is {self.env.cut['irq'].value}, expected {expected_irq}")
+        self.progress(f"{label}: {len(report.errors)} errors, isolate {report.isolate_edge}, "
+                      f"release {report.release_edge}, idle {report.idle_edge}, "
+                      f"{report.slices_checked} load slices and {report.unload_bits_checked} "
+                      f"unload bits compared")
+        return report
+
+    async def start_domain(self, domain, run, sessions, label):
+        """Program a run of domain, check RUN_CFG and START it with the other domains compared
+        with the twin and domain itself compared to show that the counters see a difference."""
+        await self.program(run, self.padded(sessions))
+        run_cfg = await self.regs.read(regs.RUN_CFG)
+        self.expect(run_cfg & regs.RUN_SCOPE and (run_cfg & regs.RUN_DOMAIN_MASK) >> regs.RUN_DOMAIN_LSB == domain,
+                    f"{label}: RUN_CFG {run_cfg:#x} does not select a run of domain {domain}")
+        self.twin_enable(0)
+        await wait_cycles(2)
+        self.twin_enable(self.all_domains())
+        return await self.start()
+
+    def check_twin_run(self, domain, label, expect_domain_differs=True):
+        counts = self.twin_counts()
+        others = [count for d, count in enumerate(counts) if d != domain]
+        self.expect(not any(others), f"{label}: twin differences of the running domains "
+                                     f"{counts} (domain {domain} under test)")
+        if expect_domain_differs:
+            self.expect(counts[domain] > 0, f"{label}: domain {domain} never differed from "
+                                            "the twin although it was scanned")
+        self.twin_enable(0)
+        return counts
+
+    async def run_domain(self, domain, sessions, label, **fields):
+        """Program, start and check one run of domain that goes to its end."""
+        run = self.domain_run(domain, sessions, **fields)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        self.expect(not result.error_code, f"{label}: the model refuses the run with code "
+                                           f"{result.error_code}")
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        self.progress(f"{label}: started at edge {start_edge}")
+        reads = await self.wait_domain_idle(domain, self.run_cycles(run, self.padded(sessions)),
+                                            label)
+        self.expect(reads > 0, f"{label}: STATUS never showed the run busy")
+        counts = self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        report = await self.finish_domain(dplan, label)
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: twin differences {counts}")
+        return run, result, report
+
+    async def whole_chip(self, label):
+        """A whole-chip run on every domain, returning the model's last signatures and the
+        ones read back."""
+        p = self.params
+        count = min(2, p["NUM_SESSIONS"])
+        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
+        sessions = [self.session(patterns=3, checkpoint=1, **fields),
+                    self.session(patterns=2, seed_base=min(1, p["NUM_SEEDS"] - 1), golden_base=3,
+                                 **fields)][:count]
+        for session, (tp_ctrl, tp_obs) in zip(sessions, self.fixed_points):
+            session.tp_ctrl, session.tp_obs = tp_ctrl, tp_obs
+        run = Globals(sessions=count, seeds=self.fixed_seeds, irq_en=regs.STICKY_DONE,
+                      static_mask=self.static_mask())
+        self.with_goldens(run, self.padded(sessions))
+        start_edge = current_cycle()
+        result, _ = await self.run_and_check(run, self.padded(sessions), label,
+                                             irq_done_only=True)
+        self.check_whole_chip_domains(label, start_edge, current_cycle())
+        read_back = []
+        for session in range(count):
+            low = await self.regs.read(regs.result_address(session, regs.LAST_SIG_LO))
+            high = await self.regs.read(regs.result_address(session, regs.LAST_SIG_HI))
+            read_back.append(low | high << 32)
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        return [record.last_signature for record in result.records[:count]], read_back
+
+    def check_whole_chip_domains(self, label, start_edge, end_edge):
+        """In a whole-chip run every cut_domain_test bit follows cut_test_mode, cut_iso stays
+        low and rst_domains stays all ones, and the per-domain invariants hold."""
+        logs = self.env.cut.logs
+        start, end = edge_time(start_edge), edge_time(end_edge)
+        mode_changes = [(t, self.all_domains() * new) for t, _, new in
+                        logs["cut_test_mode"].changes(start, end)]
+        test_changes = [(t, new) for t, _, new in logs["cut_domain_test"].changes(start, end)]
+        self.expect(test_changes == mode_changes and mode_changes,
+                    f"{label}: cut_domain_test changes {test_changes[:4]}, cut_test_mode "
+                    f"changes {mode_changes[:4]}")
+        for name, value in (("cut_iso", 0), ("rst_domains", self.all_domains())):
+            changes = logs[name].changes(start, end)
+            self.expect(not changes and logs[name].before(start) == value,
+                        f"{label}: {name} is {logs[name].before(start):#x} and changes "
+                        f"{changes[:2]}, expected {value:#x} throughout")
+        report = DomainReport()
+        self.domain_checker.check_invariants(report, start_edge, end_edge)
+        for message in report.errors:
+            self.fail(f"{label}: {message}")
+
+    def prepare_whole_chip(self):
+        self.fixed_seeds = self.random_seeds()
+        self.fixed_points = [(self.tp_value("NUM_TP_CTRL"), self.tp_value("NUM_TP_OBS"))
+                             for _ in range(2)]
+        if self.build.ref_cut:
+            self.fixed_points = [(0xFFFF, 0xFFFF)] * 2
+
+
+# Runs of every domain
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainRunTest(DomainBase):
+    """A whole-chip run, a run of each domain, and the whole-chip run again."""
+
+    async def scenario(self):
+        self.prepare_whole_chip()
+        before, read_before = await self.whole_chip("whole chip before")
+        await self.twin_settled("after the whole-chip run")
+
+        # Run each domain that has chains
+        patterns = 2 if self.params["MAX_CHAIN_LEN"] >= 256 else 4
+        for domain in self.domains_with_chains():
+            sessions = [self.domain_session(domain, patterns=patterns, checkpoint=1),
+                        self.domain_session(domain, patterns=2, golden_base=patterns, fill=2,
+                                            seed_base=min(1, self.params["NUM_SEEDS"] - 1))]
+            sessions = sessions[:self.params["NUM_SESSIONS"]]
+            if self.params["GOLDEN_DEPTH"] < patterns + 2:
+                sessions = [replace(session, checkpoint=0, golden_base=0) for session in sessions]
+            await self.run_domain(domain, sessions, f"run of domain {domain}",
+                                  irq_en=regs.STICKY_DONE)
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+        # Expect the whole-chip run to give the same signatures again
+        after, read_after = await self.whole_chip("whole chip after")
+        self.expect(before == after, f"the model's whole-chip signatures changed: "
+                                     f"{[hex(s) for s in before]} and {[hex(s) for s in after]}")
+        self.expect(read_before == read_after,
+                    f"whole-chip signatures read back {[hex(s) for s in read_before]} before the "
+                    f"runs of one domain and {[hex(s) for s in read_after]} after them")
+
+
+# Exit of the synchronously resetting domain
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class SyncExitTest(DomainBase):
+    """A run of domain 1 of the reference CUT, which resets synchronously, with a slow
+    reset controller so that the exit spans many cycles."""
+
+    DOMAIN = 1
+
+    async def scenario(self):
+        responder = self.env.reset_controller
+        for delay in ((2, 2), (30, 40)):
+            responder.prompt_range = delay
+            sessions = [self.domain_session(self.DOMAIN, patterns=2)]
+            _, _, report = await self.run_domain(self.DOMAIN, sessions,
+                                                 f"run of domain {self.DOMAIN}, rst_ack after "
+                                                 f"{delay[0]} cycles")
+            if report.release_edge is not None and report.idle_edge is not None:
+                self.progress(f"exit spans edges {report.stop_edge} to {report.idle_edge}, "
+                              f"every running flop compared with the twin")
+        responder.prompt_range = (2, 12)
+
+
+# Handshake retry
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class HandshakeRetryTest(DomainBase):
+    """A reset controller that withholds rst_ack, the handshake timeout, an early ABORT
+    that is ignored and then the ABORT key as a retry."""
+
+    async def scenario(self):
+        dut = cocotb.top
+        responder = self.env.reset_controller
+        domain = self.params["NUM_DOMAINS"] - 1
+        label = f"retry in a run of domain {domain}"
+        sessions = [self.domain_session(domain, patterns=2)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        result.sticky |= regs.STICKY_HANDSHAKE_TIMEOUT
+
+        # Withhold rst_ack and wait for the request
+        responder.mode = "never"
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        request = await self.env.cut.wait_for("rst_req", lambda value: value == 1,
+                                              self.run_cycles(run, self.padded(sessions)))
+        self.progress(f"{label}: rst_req high at edge {request}, rst_ack withheld")
+
+        # Send ABORT before the timeout and expect it ignored
+        early = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        self.expect(not early.pslverr, f"{label}: ABORT before the timeout got PSLVERR")
+        await wait_cycles(8)
+        self.expect(not self.env.cut["rst_req"].changes(edge_time(request + 1)),
+                    f"{label}: rst_req changed after an ABORT before the timeout")
+
+        # Wait for the timeout and check the stopped, isolated domain
+        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        self.expect(self.env.cut["irq"].value == 1, f"{label}: irq low after the timeout")
+        status = await self.regs.read(regs.STATUS)
+        self.expect(status & regs.STATUS_BUSY and status & STATUS_SCOPE,
+                    f"{label}: STATUS {status:#x} after the timeout")
+        now = current_cycle()
+        self.expect(self.env.cut.pulses(domain, request, now) == [],
+                    f"{label}: cut_clk[{domain}] pulsed while waiting for rst_ack")
+        self.expect(bit(self.env.cut["cut_iso"].value, domain) == 1
+                    and bit(self.env.cut["cut_domain_test"].value, domain) == 1,
+                    f"{label}: domain {domain} left isolation or test mode without rst_ack")
+
+        # Retry with the ABORT key and answer from now on
+        responder.mode = "prompt"
+        retry = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        self.expect(not retry.pslverr, f"{label}: the retry write got PSLVERR")
+        self.progress(f"{label}: retry taken at edge {retry.complete_edge}")
+        await self.wait_domain_idle(domain, 400, label)
+        counts = self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        dplan.retry_edges = [retry.complete_edge]
+        report = await self.finish_domain(dplan, label)
+        self.expect(self.mirror.sticky & regs.STICKY_HANDSHAKE_TIMEOUT,
+                    f"{label}: the model's STICKY {self.mirror.sticky:#x} lacks bit 5")
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the run, expected bit 5 and done")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+        # Expect D back through its reset and equal to the twin
+        await self.twin_settled(f"{label}, after the exit")
+        self.expect(read_value(dut.func_rst_n) == self.all_domains(),
+                    f"{label}: func_rst_n is {read_value(dut.func_rst_n):#x} after the exit")
+        self.progress(f"{label}: idle at edge {report.idle_edge}, twin differences {counts}")
+
+
+# Abort, timeout and resets
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainAbortTest(DomainBase):
+    """ABORT key in a capture window and the run timeout, each leaving through the exit of D."""
+
+    def setup(self, domain, **fields):
+        sessions = [self.domain_session(domain, patterns=4, checkpoint=2,
+                                        pulse_count=[3] * 8, pulse_start=[1] * 8)]
+        run = self.domain_run(domain, sessions, se_pre=6, se_post=6,
+                              irq_en=regs.STICKY_DONE | regs.STICKY_ABORTED, **fields)
+        self.with_goldens(run, self.padded(sessions))
+        return run, sessions
+
+    async def scenario(self):
+        await self.abort_in_capture(0)
+        await self.timeout(self.params["NUM_DOMAINS"] - 1)
+
+    async def first_shift(self, domain, start_edge):
+        log = self.env.cut["cut_domain_test"]
+        await self.env.cut.wait_for("cut_domain_test", lambda value: bit(value, domain), 2000)
+        on_edge = rises_of(log, domain, start_edge)[0]
+        deadline = current_cycle() + 2000
+        while True:
+            pulses = self.env.cut.pulses(domain, on_edge + 1, current_cycle())
+            if pulses:
+                return pulses[0]
+            if current_cycle() > deadline:
+                raise AssertionError(f"cut_clk[{domain}] never pulsed after test entry")
+            await wait_cycles(4)
+
+    async def abort_in_capture(self, domain):
+        label = f"ABORT in a capture window of a run of domain {domain}"
+        run, sessions = self.setup(domain)
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        anchor = await self.first_shift(domain, start_edge)
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        capture = anchor + load_timeline.period + load_timeline.capture_slot(2)
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY, at_edge=capture - 2)
+        region, load, margin = locate(transfer.complete_edge, anchor, load_timeline,
+                                      sessions[0].patterns)
+        self.expect(region == "window", f"{label}: ABORT landed in {region} of load {load}")
+        result = self.model.run(run, self.padded(sessions), self.cut_model,
+                                abort=(0, load, "key"))
+        await self.wait_domain_idle(domain, self.run_cycles(run, self.padded(sessions)), label)
+        self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge,
+                                 abort=(0, load, True))
+        await self.finish_domain(dplan, label)
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: accepted at edge {transfer.complete_edge}, load {load}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+    async def timeout(self, domain):
+        label = f"timeout of a run of domain {domain}"
+        run, sessions = self.setup(domain, timeout=1)
+        run.irq_en = regs.STICKY_TIMEOUT
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        anchor = await self.first_shift(domain, start_edge)
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        expiry = start_edge + 1024 * run.timeout
+        region, load, margin = locate(expiry, anchor, load_timeline, sessions[0].patterns)
+        self.expect(margin >= 4, f"{label}: the timeout lands {margin} cycles from a boundary")
+        result = self.model.run(run, self.padded(sessions), self.cut_model,
+                                abort=(0, load, "timeout"))
+        await self.wait_domain_idle(domain, self.run_cycles(run, self.padded(sessions)), label)
+        self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge,
+                                 abort=(0, load, region == "window"))
+        await self.finish_domain(dplan, label)
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: expired at edge {expiry} in {region} of load {load}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainColdResetTest(DomainBase):
+    """rst_n in the middle of a run of D, and an APB access in the first cycle after the
+    end of each reset: rst_n, and the reset handshake of D."""
+
+    async def scenario(self):
+        dut = cocotb.top
+        domain = 1 % self.params["NUM_DOMAINS"]
+        label = f"rst_n in a run of domain {domain}"
+        sessions = [self.domain_session(domain, patterns=4)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_MASK)
+        self.with_goldens(run, self.padded(sessions))
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        await self.env.cut.wait_for("cut_se", lambda value: bit(value, domain), 2000)
+        await wait_cycles(self.tables["DOMAIN_CHAIN_LEN"][domain] + 37)
+
+        # Pull rst_n as part of a cold reset of every domain
+        counts = self.twin_counts()
+        self.expect(not any(c for d, c in enumerate(counts) if d != domain),
+                    f"{label}: twin differences {counts} before rst_n")
+        self.twin_enable(0)
+        dut.rst_n.value = 0
+        dut.func_rst_n.value = 0
+
+        # Expect every output at its reset value at once
+        await ReadOnly()
+        reset_edge = current_cycle()
+        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
+                     "cut_domain_test", "cut_iso", "rst_req", "irq", "chan_strobe", "PREADY",
+                     "PSLVERR", "PRDATA"):
+            value = read_value(getattr(dut, name))
+            self.expect(value == 0, f"{label}: {name} is {value:#x} while rst_n is low")
+        self.expect(read_value(dut.rst_domains) == self.all_domains(),
+                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} while rst_n is low")
+        self.mirror.reset()
+        self.env.scoreboard.mode = "idle"
+        await wait_cycles(6)
+        for d in range(self.params["NUM_DOMAINS"]):
+            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + 6)
+            self.expect(pulses == list(range(reset_edge + 1, reset_edge + 7)),
+                        f"{label}: cut_clk[{d}] pulsed at {pulses} during reset")
+        dut.rst_n.value = 1
+        dut.func_rst_n.value = self.all_domains()
+        release = current_cycle()
+        dplan = DomainPlan(domain, self.plan(run, self.padded(sessions), None, start_edge,
+                                             released=False), reset_edge=reset_edge)
+        for message in self.domain_checker.check(dplan, reset_edge).errors:
+            self.fail(f"{label}: {message}")
+
+        # Read in the first cycle that the block accepts after rst_n
+        await self.regs.read(regs.STICKY, at_edge=release + 2)
+        await self.regs.read(regs.STATUS)
+        self.progress(f"{label}: reset at edge {reset_edge}, first access at edge {release + 2}")
+
+        await self.twin_settled(f"{label}, after the cold reset")
+
+        # Access in the first cycle after the reset handshake of D ends
+        other = (domain + 1) % self.params["NUM_DOMAINS"]
+        sessions = [self.domain_session(other, patterns=2)]
+        run = self.domain_run(other, sessions, irq_en=regs.STICKY_DONE)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        start_edge = await self.start_domain(other, run, sessions, "run before the first access")
+        await self.env.cut.wait_for("rst_ack", lambda value: value == 1,
+                                    self.run_cycles(run, self.padded(sessions)))
+        await self.env.cut.wait_for("rst_ack", lambda value: value == 0, 400)
+        drops = [t for t, _, new in self.env.cut["rst_ack"].changes(edge_time(start_edge))
+                 if not new]
+        drop = drops[-1] // CLOCK_PERIOD_PS
+        idle = timeline.synchronized_edge(drop + 1)
+        self.mirror.apply_run(result)
+        self.env.scoreboard.mode = "idle"
+        write = await self.regs.write(regs.TIMEOUT, 0x00A5A5A5, at_edge=idle)
+        self.expect(not write.pslverr, f"TIMEOUT write set up at the idle edge {idle} refused")
+        await self.regs.read(regs.TIMEOUT)
+        self.check_twin_run(other, "run before the first access")
+        dplan = self.domain_plan(other, run, self.padded(sessions), result, start_edge)
+        report = self.domain_checker.check(dplan, current_cycle())
+        for message in report.errors:
+            self.fail(f"run before the first access: {message}")
+        self.expect(report.idle_edge == idle, f"idle at {report.idle_edge}, the first access "
+                                              f"was set up at {idle}")
+        await self.read_results()
+        self.progress(f"access set up at the idle edge {idle} after rst_ack fell at {drop}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainTapResetTest(DomainBase, JtagTest):
+    """A TAP reset in the middle of a load of a TAP-started run of D."""
+
+    async def jtag_scenario(self):
+        domain = self.params["NUM_DOMAINS"] - 1
+        label = f"TAP reset of a TAP-started run of domain {domain}"
+        sessions = [self.domain_session(domain, patterns=4, checkpoint=2)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_DONE | regs.STICKY_ABORTED)
+        self.with_goldens(run, self.padded(sessions))
+        await self.program(run, self.padded(sessions))
+        self.twin_enable(self.all_domains())
+        start_edge = await self.bridge_start()
+
+        # Reset the TAP in the middle of a load of D
+        await self.env.cut.wait_for("cut_domain_test", lambda value: bit(value, domain), 2000)
+        on_edge = rises_of(self.env.cut["cut_domain_test"], domain, 0)[-1]
+        await wait_cycles(8)
+        anchor = self.env.cut.pulses(domain, on_edge + 1, current_cycle())[0]
+        load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+        load, target = self.mid_shift(anchor, load_timeline, sessions[0].patterns,
+                                      current_cycle() + 40)
+        await wait_until(edge_time(target) + 5300)
+        await self.driver.assert_trst()
+        reset_edge = current_cycle()
+        await self.driver.idle(4)
+        await self.driver.release_trst()
+        self.expect_shift(label, reset_edge, anchor, load_timeline, sessions[0].patterns, load)
+
+        # Expect the abort at the end of that load and the exit of D
+        result = self.model.run(run, self.padded(sessions), self.cut_model, abort=(0, load, "tap"))
+        await self.wait_domain_idle(domain, self.run_cycles(run, self.padded(sessions)), label)
+        self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge,
+                                 abort=(0, load, False))
+        report = self.domain_checker.check(dplan, current_cycle())
+        for message in report.errors:
+            self.fail(f"{label}: {message}")
+        self.mirror.apply_run(result)
+        self.env.scoreboard.mode = "idle"
+        info = await self.regs.read(regs.ERROR_INFO)
+        self.expect((info >> 12) & 3 == regs.ABORT_TAP_RESET,
+                    f"{label}: ERROR_INFO {info:#x}, expected abort source 2")
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: TAP reset at edge {reset_edge} in load {load}, idle at "
+                      f"{report.idle_edge}")
+
+
+# Refusals and bus traffic
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainRefusalTest(DomainBase):
+    """Every START refusal of a run of one domain leaves the chip untouched."""
+
+    def cases(self):
+        """(label, D, session fields, code) of each refusal, the code as the specification
+        orders the checks."""
+        count = self.params["NUM_DOMAINS"]
+        cases = [
+            ("D at NUM_DOMAINS", count, [{}], 25),
+            ("D at 7", 7, [{}], 25),
+            ("top-up session", 0, [dict(mode=regs.MODE_TOPUP)], 26),
+            ("re-run session", 0, [{}, dict(mode=regs.MODE_RERUN)], 26),
+            ("memory session", 0, [dict(mode=regs.MODE_MEMORY, mem_set=1)], 26),
+            ("empty domain set", 0, [dict(domains=0)], 27),
+            ("top-up session on two domains", 0, [dict(mode=regs.MODE_TOPUP, domains=0b11)], 26),
+            ("another domain", 0, [{}, dict(domains=0b10)], 27),
+            ("two domains", 0, [dict(domains=0b11)], 27),
+        ]
+        foreign_ctrl = self.foreign_point("TP_CTRL_DOMAIN", 0)
+        foreign_obs = self.foreign_point("TP_OBS_DOMAIN", 0)
+        if foreign_ctrl is not None:
+            cases.append(("control point of another domain", 0,
+                          [dict(tp_ctrl=1 << foreign_ctrl)], 28))
+            cases.append(("two domains and a foreign point", 0,
+                          [dict(domains=0b11, tp_ctrl=1 << foreign_ctrl)], 27))
+        if foreign_obs is not None:
+            cases.append(("observe point of another domain", 0,
+                          [{}, dict(tp_obs=1 << foreign_obs)], 28))
+        return cases
+
+    def foreign_point(self, table, domain):
+        return next((i for i, d in enumerate(self.tables[table]) if d != domain), None)
+
+    async def scenario(self):
+        codes = set()
+        for label, domain, session_fields, code in self.cases():
+            sessions = [self.domain_session(domain % self.params["NUM_DOMAINS"], **changes)
+                        for changes in session_fields]
+            sessions = self.padded(sessions)
+            run = self.domain_run(domain, sessions, sessions=len(session_fields),
+                                  irq_en=regs.STICKY_CONFIG_ERROR)
+            result = self.model.run(run, sessions, self.cut_model)
+            self.expect(result.error_code == code,
+                        f"{label}: the model gives code {result.error_code}, expected {code}")
+            codes.add(result.error_code)
+            await self.program(run, sessions)
+            self.twin_enable(self.all_domains())
+            start_edge = await self.start()
+            await self.wait_idle(400)
+            end_edge = current_cycle()
+            report = self.domain_checker.check(
+                self.domain_plan(domain, run, sessions, result, start_edge, entered=False),
+                end_edge)
+            for message in report.errors:
+                self.fail(f"{label}: {message}")
+            counts = self.twin_counts()
+            self.expect(not any(counts), f"{label}: twin differences {counts}")
+            self.twin_enable(0)
+
+            # Bound the check time through irq, which follows one cycle later
+            rises = rises_of(self.env.cut["irq"], 0, start_edge)
+            limit = config_check.check_cycles(run, sessions) + 1
+            self.expect(rises and rises[0] - start_edge <= limit,
+                        f"{label}: irq rose at {rises[:1]}, START at {start_edge}, limit {limit}")
+            self.mirror.apply_run(result, config_error=True)
+            self.env.scoreboard.mode = "idle"
+            info = await self.regs.read(regs.ERROR_INFO)
+            status = await self.regs.read(regs.STATUS)
+            self.expect(not status & (STATUS_SCOPE | 7 << STATUS_DOMAIN_LSB),
+                        f"{label}: STATUS {status:#x} shows a scope after the refusal")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            self.progress(f"{label}: code {result.error_code} in session "
+                          f"{result.error_session}, ERROR_INFO {info:#x}")
+        missing = set(SCOPE_CODES) - codes
+        self.expect(not missing, f"codes {sorted(missing)} were never raised")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainTrafficTest(DomainBase):
+    """APB reads and refused writes all through a run of D, which then ends unchanged."""
+
+    async def scenario(self):
+        domain = 0
+        label = f"APB traffic in a run of domain {domain}"
+        sessions = [self.domain_session(domain, patterns=3, checkpoint=1)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_DONE)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        mapped = self.mapped_addresses_cached()
+        reads = writes = 0
+        while True:
+            status = await self.regs.access(False, regs.STATUS)
+            if not status.prdata & regs.STATUS_BUSY:
+                break
+            for _ in range(8):
+                if self.env.cut["rst_req"].value:
+                    break
+                if self.rng.random() < 0.5:
+                    transfer = await self.regs.access(False, self.rng.choice(mapped))
+                    self.expect(not transfer.pslverr, f"{label}: {transfer.describe()} got PSLVERR")
+                    reads += 1
+                    continue
+                addr, data, strobe = self.refused_write(mapped)
+                transfer = await self.regs.access(True, addr, data, strb=strobe)
+                self.expect(transfer.pslverr, f"{label}: {transfer.describe()} was accepted")
+                writes += 1
+        self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        await self.finish_domain(dplan, label)
+        self.progress(f"{label}: {reads} reads answered and {writes} writes refused")
+
+    def refused_write(self, mapped):
+        choice = self.rng.random()
+        if choice < 0.2:
+            data, strobe = self.rng.choice([
+                (regs.START_KEY, 0xF), (regs.ABORT_KEY, self.rng.choice([0x7, 0xB, 0xD, 0xE])),
+                (regs.ABORT_KEY ^ (1 << self.rng.randrange(32)), 0xF)])
+            return regs.CTRL, data, strobe
+        if choice < 0.4:
+            return regs.RUN_CFG, self.rng.getrandbits(32), 0xF
+        if choice < 0.5:
+            return regs.STICKY, 0xFFFFFFFF, 0xF
+        addr = self.rng.choice([a for a in mapped if a != regs.CTRL])
+        return addr, self.rng.getrandbits(32), self.rng.randrange(1, 16)
+
+
+# Pattern period of every domain
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainPeriodTest(DomainBase):
+    """One run per domain, each pattern period L_D * DIV + WN and within 4 shift periods of
+    the domain's own longest chain."""
+
+    async def scenario(self):
+        for domain in self.domains_with_chains():
+            for div_sel in (0, 1):
+                sessions = [self.domain_session(domain, patterns=3)]
+                label = f"run of domain {domain} at DIV {regs.DIV_VALUES[div_sel]}"
+                run, _, report = await self.run_domain(domain, sessions, label, div_sel=div_sel,
+                                                       irq_en=regs.STICKY_DONE)
+                load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+                length = self.tables["DOMAIN_CHAIN_LEN"][domain]
+                div = load_timeline.div
+                self.expect(load_timeline.length == length,
+                            f"{label}: the model loads {load_timeline.length} slices, "
+                            f"DOMAIN_CHAIN_LEN gives {length}")
+                expected = length * div + load_timeline.window
+                self.expect(report.periods.get(0) == [expected],
+                            f"{label}: pattern periods {report.periods.get(0)}, expected "
+                            f"[{expected}]")
+                if load_timeline.window <= 4 * div:
+                    self.expect(expected <= (length + 4) * div,
+                                f"{label}: period {expected} is over (L_D + 4) x DIV")
+                self.progress(f"{label}: L_D {length}, period {report.periods.get(0)}")
+                await self.regs.write(regs.STICKY, regs.STICKY_MASK)
