@@ -2572,6 +2572,11 @@ the three domain tables is below ``NUM_DOMAINS``, every ``L_d`` is from 2 to
 ``MAX_CHAIN_LEN``, and the largest ``L_d`` equals ``MAX_CHAIN_LEN``. ``L_d`` must be at
 least the length of every chain of domain ``d``, which the block cannot check.
 
+The shipped file lists set the values in the table. The block's own defaults put every
+chain and test point in domain 0 and set every ``L_d`` to ``MAX_CHAIN_LEN``, which is
+legal for any sizes. With the defaults, a run of any domain other than 0 masks every
+chain and compacts nothing.
+
 Ports
 -----
 
@@ -2601,6 +2606,11 @@ Ports
 
 While ``rst_n`` is low and after its release until a run starts, ``cut_domain_test`` and
 ``cut_iso`` are low and ``rst_domains`` is all ones.
+
+A run of ``D`` that the configuration check refuses or that an abort ends in the check
+also shows bit ``D`` alone on ``rst_domains`` from its START edge until the edge at which
+it returns to idle, while ``rst_req`` stays low. When ``D`` is at or above
+``NUM_DOMAINS`` no bit of ``rst_domains`` is set in those cycles.
 
 CUT-side rules
 --------------
@@ -2775,6 +2785,11 @@ and the handshake timeout of that wait starts again. The exit then continues as 
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
 ``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
 ``STICKY`` bit 5 stays set until software clears it after the run.
+
+A key taken at the edge that sets ``STICKY`` bit 5, or at any later edge of the wait, is
+a retry, and a key taken at an earlier edge is ignored. When the synchronized ``rst_ack``
+is already high at ``K + 1``, that edge is the release ``Y`` of the exit and the key is
+ignored. ``STATUS`` shows state 7 (request) throughout a retry.
 
 Abort, timeout and resets
 -------------------------
