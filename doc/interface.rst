@@ -2673,7 +2673,8 @@ A run of one domain is checked as a whole-chip run, with the codes below added. 
 is checked after code 4 and before the stream codes 19 to 21. Each session of a run of
 one domain is checked for codes 26, 27 and 28 in this order before any other code of the
 session, and its other codes follow as for a whole-chip run. Stream mode changes none of
-these rules. A refused run leaves every CUT-side output unchanged.
+these rules. A refused run leaves every CUT-side output other than ``rst_domains`` unchanged,
+and ``rst_domains`` behaves as stated under Ports.
 
 .. list-table::
    :header-rows: 1

@@ -315,9 +315,9 @@ BUILDS = {
         # one domain
         replace(sweep("eight_domains", ONE_MEMORY, 1, NUM_CHAINS=16, MAX_CHAIN_LEN=64, NUM_CHANNELS=2,
                       NUM_DOMAINS=8, PRPG_WIDTH=32, MISR_WIDTH=32, NUM_SESSIONS=2, NUM_SEEDS=4,
-                      GOLDEN_DEPTH=16, NUM_TP_CTRL=8, NUM_TP_OBS=8,
-                      DOMAIN_CHAIN_LEN=[64, 56, 48, 40, 64, 56, 48, 40]),
-                cut_unequal=1, build_args=()),
+                      GOLDEN_DEPTH=16, NUM_TP_CTRL=8, NUM_TP_OBS=8),
+                cut_unequal=1, build_args=(),
+                domain_tables=dict(DOMAIN_CHAIN_LEN=[64, 56, 48, 40, 64, 56, 48, 40])),
         sweep("two_cells", ONE_MEMORY, 4, NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=16,
               NUM_TP_CTRL=0, NUM_TP_OBS=0),

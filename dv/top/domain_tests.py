@@ -100,6 +100,7 @@ class DomainChecker:
         plan, domain = dplan.plan, dplan.domain
         if not plan.entered:
             self.check_untouched(report, plan.start_edge, end_edge, "refused run")
+            self.check_refused_scope(dplan, report, end_edge)
             return report
 
         # Find the isolate step and check the entry
@@ -165,10 +166,28 @@ class DomainChecker:
                          f"expected {1 << domain:#x} from the START edge {plan.start_edge} and all "
                          f"ones again at {expected_end if expected_end is not None else 'rst_n'}")
 
-    def check_untouched(self, report, start_edge, end_edge, label):
+    def check_refused_scope(self, dplan, report, end_edge):
+        """rst_domains names D alone, or no domain when D is past the table, from the START
+        edge of a refused run until it is idle again, while rst_req stays low."""
+        domain, start_edge = dplan.domain, dplan.plan.start_edge
+        shown = (1 << domain) & self.all_ones
+        changes = [(t // CLOCK_PERIOD_PS, new) for t, _, new in self.logs["rst_domains"].changes(
+            edge_time(start_edge), edge_time(end_edge))]
+        if shown == self.all_ones:
+            expected_ok = not changes
+        else:
+            expected_ok = len(changes) == 2 and changes[0][1] == shown \
+                and start_edge <= changes[0][0] <= start_edge + 1 \
+                and changes[1][1] == self.all_ones
+        if not expected_ok:
+            report.error(f"refused run of domain {domain}: rst_domains changes "
+                         f"{[(edge, hex(value)) for edge, value in changes]}, expected "
+                         f"{shown:#x} from the START edge {start_edge} and all ones at idle")
+
+    def check_untouched(self, report, start_edge, end_edge, label, names=None):
         """No CUT-side output changes and every domain keeps its mission clock."""
-        for name in DOMAIN_SIGNALS + ("cut_test_mode", "cut_se", "cut_si", "cut_tp_ctrl_en",
-                                      "cut_tp_obs_en", "rst_req", "chan_strobe"):
+        for name in names or ("cut_domain_test", "cut_iso", "cut_test_mode", "cut_se", "cut_si",
+                              "cut_tp_ctrl_en", "cut_tp_obs_en", "rst_req", "chan_strobe"):
             changes = self.logs[name].changes(edge_time(start_edge), edge_time(end_edge))
             if changes:
                 report.error(f"{label}: {name} changed at edge {changes[0][0] // CLOCK_PERIOD_PS} "
