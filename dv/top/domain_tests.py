@@ -15,7 +15,6 @@ from dv.top.tb_env import (
     CLOCK_PERIOD_PS,
     HALF_PERIOD_PS,
     HANDSHAKE_LIMIT,
-    SignalLog,
     current_cycle,
     edge_time,
     read_value,
@@ -24,11 +23,9 @@ from dv.top.tb_env import (
 )
 from dv.top.top_tests import SIM_TIMEOUT_MS, BdfTest
 
-DOMAIN_SIGNALS = ("cut_domain_test", "cut_iso", "rst_domains")
 STATUS_SCOPE = regs.STATUS_SCOPE
 STATUS_DOMAIN_LSB = regs.STATUS_DOMAIN_LSB
 SCOPE_CODES = (25, 26, 27, 28)
-TWIN_COUNTER_BITS = 32
 
 # Three capture pulses per domain and the X chains masked, as the reference CUT is run
 REFERENCE_PROGRAM = dict(pulse_count=[3] * 8, pulse_start=[0] * 8)
@@ -484,12 +481,6 @@ class DomainBase(BdfTest):
         return tables
 
     async def run_phase(self):
-        dut = cocotb.top
-        dut.twin_check_en.value = 0
-        for name in DOMAIN_SIGNALS:
-            if name not in self.env.cut.logs:
-                self.env.cut.logs[name] = SignalLog(getattr(dut, name))
-                cocotb.start_soon(self.env.cut.logs[name].watch())
         self.domain_checker = DomainChecker(self.env.cut.logs, self.params, self.tables)
         await super().run_phase()
 
@@ -527,13 +518,10 @@ class DomainBase(BdfTest):
     # Mission twin
 
     def twin_enable(self, mask):
-        cocotb.top.twin_check_en.value = mask
+        self.env.twin.enable(mask)
 
     def twin_counts(self):
-        value = read_value(cocotb.top.twin_diffs)
-        counter = (1 << TWIN_COUNTER_BITS) - 1
-        return [(value >> (TWIN_COUNTER_BITS * d)) & counter
-                for d in range(self.params["NUM_DOMAINS"])]
+        return self.env.twin.counts()
 
     async def twin_settled(self, label, cycles=64):
         """Compare every domain with the twin for some cycles and expect no difference."""
@@ -775,7 +763,7 @@ class HandshakeRetryTest(DomainBase):
         result.sticky |= regs.STICKY_HANDSHAKE_TIMEOUT
 
         # Withhold rst_ack and wait for the request
-        responder.mode = "never"
+        responder.withhold()
         start_edge = await self.start_domain(domain, run, sessions, label)
         request = await self.env.cut.wait_for("rst_req", lambda value: value == 1,
                                               self.run_cycles(run, self.padded(sessions)))
@@ -804,10 +792,10 @@ class HandshakeRetryTest(DomainBase):
                     and bit(self.env.cut["cut_domain_test"].value, domain) == 1,
                     f"{label}: domain {domain} left isolation or test mode without rst_ack")
 
-        # Retry with the ABORT key and answer from now on
-        responder.mode = "prompt"
+        # Retry with the ABORT key and answer the new request
         retry = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
         self.expect(not retry.pslverr, f"{label}: the retry write got PSLVERR")
+        responder.answer()
         self.progress(f"{label}: retry taken at edge {retry.complete_edge}")
         await self.wait_domain_idle(domain, 400, label)
         counts = self.check_twin_run(domain, label)
