@@ -93,7 +93,9 @@ class DomainChecker:
         return rises_of(self.logs["cut_clk"], domain, first_edge, last_edge)
 
     def check(self, dplan, end_edge):
+        """Check up to end_edge, whose own changes may not be logged yet."""
         report = DomainReport()
+        end_edge -= 1
         plan, domain = dplan.plan, dplan.domain
         if not plan.entered:
             self.check_untouched(report, plan.start_edge, end_edge, "refused run")
@@ -1069,7 +1071,7 @@ class DomainRefusalTest(DomainBase):
             sessions = [self.domain_session(domain % self.params["NUM_DOMAINS"], **changes)
                         for changes in session_fields]
             sessions = self.padded(sessions)
-            run = self.domain_run(domain, sessions, sessions=len(session_fields),
+            run = self.domain_run(domain, sessions[:len(session_fields)],
                                   irq_en=regs.STICKY_CONFIG_ERROR)
             result = self.model.run(run, sessions, self.cut_model)
             self.expect(result.error_code == code,
@@ -1126,7 +1128,7 @@ class DomainTrafficTest(DomainBase):
             if not status.prdata & regs.STATUS_BUSY:
                 break
             for _ in range(8):
-                if self.env.cut["rst_req"].value:
+                if rises_of(self.env.cut["rst_req"], 0, start_edge):
                     break
                 if self.rng.random() < 0.5:
                     transfer = await self.regs.access(False, self.rng.choice(mapped))
