@@ -2780,9 +2780,12 @@ A handshake timeout in a run of ``D`` leaves ``D`` stopped and isolated and ever
 domain running, and in a whole-chip run leaves the chip in test. In both scopes the
 ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` to rise
 after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
-``K`` drops ``rst_req`` at ``K + 1``. ``rst_req`` rises again at the first edge after
-``K + 1`` at which the synchronized ``rst_ack`` is low, with ``rst_domains`` unchanged,
-and the handshake timeout of that wait starts again. The exit then continues as above.
+``K`` drops ``rst_req`` at ``K + 1``. The register file takes an APB write at the first
+edge of its access phase, one edge before the edge at which ``PREADY`` completes it, so
+the retry's ``rst_req`` falls at that completing edge. ``rst_req`` rises again at the
+first edge after ``K + 1`` at which the synchronized ``rst_ack`` is low, with
+``rst_domains`` unchanged, and the handshake timeout of that wait starts again. The exit
+then continues as above.
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
 ``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
 ``STICKY`` bit 5 stays set until software clears it after the run.

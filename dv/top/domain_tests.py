@@ -152,8 +152,9 @@ class DomainChecker:
         plan, domain = dplan.plan, dplan.domain
         if 1 << domain == self.all_ones:
             return
+        end_time = edge_time(last_edge) if dplan.reset_edge is None else edge_time(last_edge + 1)
         changes = [(t, new) for t, _, new in self.logs["rst_domains"].changes(
-            edge_time(plan.start_edge), edge_time(last_edge))]
+            edge_time(plan.start_edge), end_time)]
         expected_end = last_edge if dplan.reset_edge is None else None
         first_ok = changes and changes[0][1] == 1 << domain \
             and plan.start_edge <= changes[0][0] // CLOCK_PERIOD_PS <= plan.start_edge + 1
@@ -719,6 +720,8 @@ class DomainRunTest(DomainBase):
         self.expect(read_before == read_after,
                     f"whole-chip signatures read back {[hex(s) for s in read_before]} before the "
                     f"runs of one domain and {[hex(s) for s in read_after]} after them")
+        self.progress(f"whole-chip signatures {[hex(s) for s in read_after]} before and after "
+                      "the runs of one domain")
 
 
 # Exit of the synchronously resetting domain
@@ -798,11 +801,12 @@ class HandshakeRetryTest(DomainBase):
         retry = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
         self.expect(not retry.pslverr, f"{label}: the retry write got PSLVERR")
         responder.answer()
-        self.progress(f"{label}: retry taken at edge {retry.complete_edge}")
+        taken = retry.complete_edge - 1
+        self.progress(f"{label}: retry taken at edge {taken}")
         await self.wait_domain_idle(domain, 400, label)
         counts = self.check_twin_run(domain, label)
         dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
-        dplan.retry_edges = [retry.complete_edge]
+        dplan.retry_edges = [taken]
         report = await self.finish_domain(dplan, label)
         self.expect(self.mirror.sticky & regs.STICKY_HANDSHAKE_TIMEOUT,
                     f"{label}: the model's STICKY {self.mirror.sticky:#x} lacks bit 5")
@@ -1008,6 +1012,12 @@ class DomainTapResetTest(DomainBase, JtagTest):
         await self.driver.idle(4)
         await self.driver.release_trst()
         self.expect_shift(label, reset_edge, anchor, load_timeline, sessions[0].patterns, load)
+
+        # Take the START edge from rst_domains, because the bridge gives only a bound
+        scope = [t // CLOCK_PERIOD_PS for t, _, new in self.env.cut["rst_domains"].changes(
+            0, edge_time(start_edge)) if new == 1 << domain]
+        if scope:
+            start_edge = scope[-1]
 
         # Expect the abort at the end of that load and the exit of D
         result = self.model.run(run, self.padded(sessions), self.cut_model, abort=(0, load, "tap"))
