@@ -724,6 +724,20 @@ class DomainRunTest(DomainBase):
                       "the runs of one domain")
 
 
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainPointsTest(DomainBase):
+    """A run of each domain with every control and observe point of that domain enabled."""
+
+    async def scenario(self):
+        for domain in self.domains_with_chains():
+            sessions = [self.domain_session(domain, patterns=2,
+                                            tp_ctrl=self.own_points("NUM_TP_CTRL", domain),
+                                            tp_obs=self.own_points("NUM_TP_OBS", domain))]
+            await self.run_domain(domain, sessions, f"run of domain {domain} with its points",
+                                  irq_en=regs.STICKY_DONE)
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+
 # Exit of the synchronously resetting domain
 
 
@@ -738,7 +752,7 @@ class SyncExitTest(DomainBase):
         responder = self.env.reset_controller
         for delay in ((2, 2), (30, 40)):
             responder.prompt_range = delay
-            sessions = [self.domain_session(self.DOMAIN, patterns=2)]
+            sessions = [self.domain_session(self.DOMAIN, patterns=2, tp_ctrl=0)]
             _, _, report = await self.run_domain(self.DOMAIN, sessions,
                                                  f"run of domain {self.DOMAIN}, rst_ack after "
                                                  f"{delay[0]} cycles")
