@@ -13,7 +13,6 @@ from dv.top.jtag_tests import JtagTest
 from dv.top.run_check import ERROR_LIMIT, TAIL_MIN, RunPlan, locate, pack_bits
 from dv.top.tb_env import (
     CLOCK_PERIOD_PS,
-    HALF_PERIOD_PS,
     HANDSHAKE_LIMIT,
     current_cycle,
     edge_time,
@@ -27,14 +26,12 @@ STATUS_SCOPE = regs.STATUS_SCOPE
 STATUS_DOMAIN_LSB = regs.STATUS_DOMAIN_LSB
 SCOPE_CODES = (25, 26, 27, 28)
 
-# Three capture pulses per domain and the X chains masked, as the reference CUT is run
+# Pulse program of the reference CUT, three pulses in every domain
 REFERENCE_PROGRAM = dict(pulse_count=[3] * 8, pulse_start=[0] * 8)
 REFERENCE_DOMAINS = 0b0111
 
-# A level that changes at a falling edge is first sampled at the next rising edge
-
-
 def port_edge(time_ps):
+    """First rising edge that samples a level changed at time_ps, a falling edge."""
     return time_ps // CLOCK_PERIOD_PS + 1
 
 
