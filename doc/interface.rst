@@ -2673,7 +2673,8 @@ A run of one domain is checked as a whole-chip run, with the codes below added. 
 is checked after code 4 and before the stream codes 19 to 21. Each session of a run of
 one domain is checked for codes 26, 27 and 28 in this order before any other code of the
 session, and its other codes follow as for a whole-chip run. Stream mode changes none of
-these rules. A refused run leaves every CUT-side output unchanged.
+these rules. A refused run leaves every CUT-side output other than ``rst_domains`` unchanged,
+and ``rst_domains`` behaves as stated under Ports.
 
 .. list-table::
    :header-rows: 1
@@ -2779,10 +2780,12 @@ A handshake timeout in a run of ``D`` leaves ``D`` stopped and isolated and ever
 domain running, and in a whole-chip run leaves the chip in test. In both scopes the
 ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` to rise
 after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
-``K`` (the edge at which ``PREADY`` rises, one edge before the APB transfer completes)
-drops ``rst_req`` at ``K + 1``. ``rst_req`` rises again at the first edge after
-``K + 1`` at which the synchronized ``rst_ack`` is low, with ``rst_domains`` unchanged,
-and the handshake timeout of that wait starts again. The exit then continues as above.
+``K`` drops ``rst_req`` at ``K + 1``. The register file takes an APB write at the first
+edge of its access phase, the edge at which ``PREADY`` rises, one edge before the edge at
+which the transfer completes, so the retry's ``rst_req`` falls at that completing edge.
+``rst_req`` rises again at the first edge after ``K + 1`` at which the synchronized
+``rst_ack`` is low, with ``rst_domains`` unchanged, and the handshake timeout of that wait
+starts again. The exit then continues as above.
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
 ``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
 ``STICKY`` bit 5 stays set until software clears it after the run.
