@@ -15,13 +15,7 @@ GROUPS = {
 }
 
 # Groups that fail on the present RTL, with the reason
-CHECKER_ON_TEST_MODE = (
-    "a_no_scan_in_mission of the bound top-level checker stops the simulation in a run of one "
-    "domain, in which cut_se[D] is high while cut_test_mode stays low")
-KNOWN_FAILURES = {
-    "twin_reference_domains": CHECKER_ON_TEST_MODE,
-    "twin_small_domains": CHECKER_ON_TEST_MODE,
-}
+KNOWN_FAILURES = {}
 
 
 @pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES))

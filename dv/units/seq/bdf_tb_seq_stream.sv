@@ -97,6 +97,9 @@ module bdf_tb_seq_stream #(
   wire                   seq_sess_start;
   wire                   seq_stop;
   wire                   seq_abort;
+  wire                   seq_scope;
+  wire [            2:0] seq_scope_domain;
+  wire [NUM_DOMAINS-1:0] seq_domain_run;
   wire [           13:0] seq_lead_extra;
   wire                   seq_scan_on;
   wire                   seq_gates_open;
@@ -190,9 +193,9 @@ module bdf_tb_seq_stream #(
       .seq_pattern(),
       .seq_sess_sel(seq_sess_sel),
       .seq_seed_index(),
-      .seq_scope(),
-      .seq_scope_domain(),
-      .seq_domain_run(),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
+      .seq_domain_run(seq_domain_run),
       .seq_domain_test(),
       .seq_iso(),
       .seq_rst_domains(),
@@ -291,6 +294,8 @@ module bdf_tb_seq_stream #(
       .seq_mode(seq_mode),
       .seq_init(seq_init),
       .mb_active(1'b0),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .seq_abort(seq_abort),
       .seq_lead_extra(seq_lead_extra),
       .ssn_stream(rf_ssn_source),
@@ -326,6 +331,7 @@ module bdf_tb_seq_stream #(
       .clk(clk),
       .rst_n(rst_n),
       .seq_gates_open(seq_gates_open),
+      .seq_domain_run(seq_domain_run),
       .seq_domains(seq_domains),
       .seq_pulse_count(seq_pulse_count),
       .seq_pulse_start(seq_pulse_start),
@@ -355,6 +361,8 @@ module bdf_tb_seq_stream #(
       .seq_mode(seq_mode),
       .seq_init(seq_init),
       .mb_active(1'b0),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .cut_se(cut_se),
       .chan_strobe(chan_strobe),
       .shift_pulse_early(shift_pulse_early),
@@ -390,6 +398,8 @@ module bdf_tb_seq_stream #(
   ) u_occ_checker (
       .clk(u_seq.u_clock_hold.clk_held),
       .rst_n(rst_n),
+      .seq_scope(seq_scope),
+      .seq_scope_domain(seq_scope_domain),
       .seq_gates_open(seq_gates_open),
       .seq_div_sel(seq_div_sel),
       .seq_se_pre(seq_se_pre),
