@@ -258,3 +258,69 @@ limits, errors and mode changes, and budgets, against the rest of the plan.
        enabled and checks the refusal and the unchanged value. ``StreamStaleWordsTest``
        (a retry after an aborted run with stale words, and the refusal with the overrun
        flag set) is a known failure. ``stream_config_check`` covers code 20.
+
+In-field test of one domain
+===========================
+
+The section of the plan on testing one domain while the others keep running was reviewed
+in one pass over ordinary operation, limits, errors and mode changes, and budgets, against
+the rest of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``cut_iso`` fell under the scan ports' ``DIV`` = 2 multicycle exception. In a run of
+       domain 1, ``cut_iso[1]`` rises at cycle c and clamps a valid bit and a 16-bit word
+       into domain 0, which still captures at c + 1, so a 20 ns path passes timing while
+       domain 0 takes a half-clamped word.
+     - high
+     - ``cut_iso`` is a single-cycle path with minimum and maximum output delays outside the
+       multicycle exception, and the specification gives the CUT-side budget of the clamps
+       (6.0 ns in the block, 9.6 ns in the CUT).
+     - ``make synth`` reports ``cut_iso`` as a single-cycle port (``syn/synth_report.py``
+       fails if it falls under the hold exception). ``make pnr`` was not run on this RTL.
+   * - The exit dropped ``cut_iso[D]`` while D's clock was still stopped. A domain with a
+       synchronous functional reset still held its last filler load, so the running
+       domains saw filler values until D's first clock edge.
+     - medium
+     - D's gate returns to pass-through in the same cycle as ``cut_domain_test[D]`` falls,
+       while D is held in reset, and ``cut_iso[D]`` falls two cycles later, before
+       ``rst_req`` falls.
+     - ``SyncExitTest``: a run of domain 1 of the reference CUT, which resets synchronously,
+       with every flop of the other domains equal to the mission twin in every cycle through
+       the exit and every flop of every domain equal after it.
+   * - The mission-mode invariant and the collar rule were written on ``cut_test_mode``,
+       which stays low in a run of D, so the invariant fails on every run of D as written and
+       a checker on its falling edge never fires.
+     - medium
+     - The invariant is stated per domain on ``cut_domain_test[d]``, ``cut_se[d]``,
+       ``rst_ack`` and ``rst_domains[d]``, and each collar takes ``cut_domain_test`` of its
+       memory's domain.
+     - ``bdf_domain_checker`` (bound on every top-level build), the runs of every domain in
+       ``dv/top/test_domain.py``, and the ``domain`` proof with its planted faults F25 and
+       F26. The exit-order mutant row is listed in ``doc/mutants.rst``.
+   * - In a run of D the reset controller never answers. The handshake timeout raises a
+       status the running CPU cannot clear, ABORT does nothing in the exit and START is
+       refused, so only a cold reset of every domain gets out.
+     - medium
+     - After the handshake timeout of the wait for ``rst_ack``, in either scope, the ABORT
+       key is a retry: ``rst_req`` falls and rises again once ``rst_ack`` is low, with
+       ``rst_domains`` unchanged.
+     - ``HandshakeRetryTest`` (run of D) and ``ChipRetryTest`` (whole chip): a withheld
+       ``rst_ack``, the timeout, an early ABORT that is ignored, the retry, idle, and the
+       fourth invariant and the twin comparison throughout. ``handshake_retry`` in
+       ``dv/units/seq``.
+   * - Eight-domain large build with ``MAX_CHAIN_LEN`` 1,024 set by domain 0 and domain 5's
+       longest chain at 96 cells: a run of domain 5 still loads 1,024 shift periods per
+       pattern, ten times the overhead rule.
+     - medium
+     - ``DOMAIN_CHAIN_LEN`` gives the longest chain of each domain, and a run of D loads
+       ``L_D`` shift periods, a constant selected by D with the padding rule unchanged.
+     - ``DomainPeriodTest`` on the ``eight_domains`` build (``L_d`` of 64, 56, 48 and 40
+       cells): the pattern period of a run of every domain at ``DIV`` 2 and 4 against
+       ``L_D * DIV + WN``, and ``domain_runs`` in ``dv/units/occ``.
