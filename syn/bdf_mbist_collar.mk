@@ -21,11 +21,12 @@ export VERILOG_INCLUDE_DIRS = $(BDF_ROOT)/rtl/include
 
 # Collar sizes
 # The largest collar is at the top of every parameter range. The reduced collar, which
-# make pnr-collar lays out, narrows DATA_WIDTH alone. 108 is the widest word that stays
-# under 40,000 cells after synthesis (109 gives 40,207).
+# make pnr-collar lays out, narrows DATA_WIDTH alone. At 80 bits it has 31,765 cells after
+# synthesis and routes in about an hour and a half on four threads, where 108 bits (39,014
+# cells) did not finish its detailed routing in two attempts.
 BDF_COLLAR_LARGEST := BUS_ADDR_WIDTH=16 ADDR_WIDTH=16 DATA_WIDTH=128 COL_MUX=8 \
   READ_LATENCY=2 SPARE_ROWS=4 SPARE_COLS=2
-BDF_COLLAR_REDUCED := DATA_WIDTH=108
+BDF_COLLAR_REDUCED := DATA_WIDTH=80
 BDF_COLLAR_OVERRIDES := $(if $(filter reduced,$(BDF_COLLAR)),$(BDF_COLLAR_REDUCED))
 BDF_COLLAR_SIZES := $(foreach p,$(BDF_COLLAR_LARGEST),\
   $(or $(filter $(firstword $(subst =, ,$(p)))=%,$(BDF_COLLAR_OVERRIDES)),$(p)))
