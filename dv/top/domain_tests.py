@@ -833,6 +833,76 @@ class HandshakeRetryTest(DomainBase):
         self.progress(f"{label}: idle at edge {report.idle_edge}, twin differences {counts}")
 
 
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ChipRetryTest(DomainBase):
+    """A whole-chip run whose reset controller withholds rst_ack past the handshake timeout,
+    then the ABORT key as a retry of the whole-chip request."""
+
+    async def scenario(self):
+        responder = self.env.reset_controller
+        cut = self.env.cut
+        label = "retry in a whole-chip run"
+        self.prepare_whole_chip()
+        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
+        sessions = [self.session(patterns=2, **fields)]
+        run = Globals(sessions=1, seeds=self.fixed_seeds, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT,
+                      static_mask=self.static_mask())
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        self.expect(not result.error_code, f"{label}: the model refuses the run")
+
+        # Withhold rst_ack and wait for the request
+        responder.withhold()
+        await self.program(run, self.padded(sessions))
+        start_edge = await self.start()
+        request = await cut.wait_for("rst_req", lambda value: value == 1,
+                                     self.run_cycles(run, self.padded(sessions)))
+        self.progress(f"{label}: started at edge {start_edge}, rst_req high at edge {request}")
+
+        # Wait for the timeout and check that the chip stays in test
+        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        self.expect(cut["cut_test_mode"].value == 1 and cut["rst_req"].value == 1,
+                    f"{label}: test mode or rst_req dropped without rst_ack")
+
+        # Retry with the ABORT key and answer the new request
+        retry = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        self.expect(not retry.pslverr, f"{label}: the retry write got PSLVERR")
+        taken = retry.complete_edge - 1
+        responder.answer()
+        await self.wait_idle(400)
+        self.env.scoreboard.mode = "idle"
+
+        # Expect rst_req low at K + 1 and high again before the release
+        changes = cut.logs["rst_req"].changes(edge_time(request + 1))
+        falls = [t // CLOCK_PERIOD_PS for t, _, new in changes if not new]
+        rises = [t // CLOCK_PERIOD_PS for t, _, new in changes if new]
+        self.expect(falls and falls[0] == taken + 1,
+                    f"{label}: rst_req fell at {falls[:1]}, retry taken at edge {taken}")
+        self.expect(rises and falls and falls[0] < rises[0] < falls[-1],
+                    f"{label}: rst_req rises {rises[:2]} and falls {falls[:2]} after the retry")
+        mode_falls = [t // CLOCK_PERIOD_PS for t, _, new in
+                      cut.logs["cut_test_mode"].changes(edge_time(start_edge)) if not new]
+        self.expect(mode_falls and rises and mode_falls[0] > rises[0],
+                    f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
+        self.check_whole_chip_domains(label, start_edge, current_cycle())
+
+        # Compare the results with the model
+        record = result.records[0]
+        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
+        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
+        self.expect(low | high << 32 == record.last_signature,
+                    f"{label}: LAST_SIG {low | high << 32:#x}, model {record.last_signature:#x}")
+        expected = result.sticky | regs.STICKY_HANDSHAKE_TIMEOUT
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky == expected, f"{label}: STICKY {sticky:#x}, expected {expected:#x}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.progress(f"{label}: retry taken at edge {taken}, rst_req rose again at "
+                      f"{rises[:1]}, signature {record.last_signature:#x}")
+
+
 # Abort, timeout and resets
 
 
