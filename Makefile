@@ -39,7 +39,7 @@ MUTANT_PROOF_JOBS ?= $(JOBS)
 # pytest-xdist workers, each taking its next group of tests when it runs out
 PYTEST_JOBS = $(if $(filter 0,$(TEST_JOBS)),,-n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder)
 
-.PHONY: ci lint elab test synth format format-check
+.PHONY: ci lint elab test regress synth format format-check
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 # Run in order, also under make -j
@@ -88,8 +88,16 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		-p 'read_slang $(ELAB_READ_FLAGS) -f rtl/bdf_lbist_$*.f; script syn/elab.ys'
 	$(PYTHON) syn/elab_report.py $(BUILD_DIR)/elab/$*.log
 
+# Tests marked regress run only in make regress
+CI_TESTS := -m "not regress"
+
 test:
-	@echo "test: pytest over dv on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
+	@echo "test: pytest over dv without the regress tests on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
+	$(PYTHON) -m pytest dv $(PYTEST_JOBS) $(CI_TESTS) --durations=60
+
+# Whole suite before a release, outside ci
+regress:
+	@echo "regress: pytest over all of dv on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
 	$(PYTHON) -m pytest dv $(PYTEST_JOBS) --durations=60
 
 # Merge the coverage that make test wrote, running the tests again only when it is missing
@@ -97,7 +105,7 @@ test:
 
 coverage:
 	@echo "coverage: lines, branches and cover points of dv/units and dv/top, build folder $(BDF_BUILD_DIR)"
-	$(PYTHON) dv/cover/report.py --check-data || $(PYTHON) -m pytest dv/units dv/top $(PYTEST_JOBS)
+	$(PYTHON) dv/cover/report.py --check-data || $(PYTHON) -m pytest dv/units dv/top $(PYTEST_JOBS) $(CI_TESTS)
 	$(PYTHON) dv/cover/report.py
 
 # OpenROAD flow synthesis and timing of one build, outside ci

@@ -3,6 +3,7 @@
 import hashlib
 import os
 import re
+import resource
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -70,6 +71,12 @@ def record_time(message):
     path.parent.mkdir(parents=True, exist_ok=True)
     with open(path, "a") as log:
         log.write(f"{time.strftime('%H:%M:%S')} {message}\n")
+
+
+def child_cpu():
+    """CPU seconds of the finished child processes, compilers and simulators included."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def coverage_enabled():
@@ -183,6 +190,7 @@ def run_cocotb(
     wait_start = time.time()
     with exclusive(build_dir.with_name(build_dir.name + ".lock"), f"[runner] {build_name} build"):
         build_start = time.time()
+        build_cpu = child_cpu()
         runner.build(
             sources=sources,
             includes=list(includes),
@@ -194,10 +202,12 @@ def run_cocotb(
             timescale=("1ns", "1ps"),
         )
         record_time(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s "
-                    f"after waiting {build_start - wait_start:.0f} s")
+                    f"({child_cpu() - build_cpu:.0f} s of CPU) after waiting "
+                    f"{build_start - wait_start:.0f} s")
 
     # Run the tests and require at least one result
     test_start = time.time()
+    test_cpu = child_cpu()
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -209,7 +219,8 @@ def run_cocotb(
         test_dir=test_dir,
         timescale=("1ns", "1ps"),
     )
-    record_time(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s")
+    record_time(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s "
+                f"({child_cpu() - test_cpu:.0f} s of CPU)")
     test_count, failure_count = get_results(Path(results))
     assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
     assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"

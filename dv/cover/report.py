@@ -44,27 +44,33 @@ def top_file(module, build_name, run_name, toplevel=TOPLEVEL):
     return data_root() / module / f"{toplevel}_{build_name}" / f"{run_name}.dat"
 
 
+def ci_groups(suite):
+    """Groups of a test module that make test runs, leaving out the regress groups."""
+    return {group: entry for group, entry in suite.GROUPS.items()
+            if group not in getattr(suite, "REGRESS_GROUPS", ())}
+
+
 def expected_runs():
-    """Data files that the top-level runs must have written, by build."""
+    """Data files that the top-level runs of make test must have written, by build."""
     runs = {}
-    for group, (build_name, _) in test_top.GROUPS.items():
+    for group, (build_name, _) in ci_groups(test_top).items():
         # Skip the four-state builds, because Icarus writes no coverage data
         if BUILDS[build_name].simulator != "verilator":
             continue
         runs.setdefault(build_name, []).append(top_file("top_tests", build_name, group))
     runs.setdefault(test_jtag.BUILD_NAME, []).append(
         top_file("jtag_tests", test_jtag.BUILD_NAME, run_name_of(test_jtag.TESTS)))
-    for build_name, tests in test_rerun.GROUPS.values():
+    for build_name, tests in ci_groups(test_rerun).values():
         runs.setdefault(build_name, []).append(
             top_file("rerun_tests", build_name, run_name_of(tests)))
     for suite in (test_mbist, test_mbist_resets):
         module = suite.TEST_MODULE.rsplit(".", 1)[-1]
-        for group, (build_name, _) in suite.GROUPS.items():
+        for group, (build_name, _) in ci_groups(suite).items():
             runs.setdefault(build_name, []).append(top_file(module, build_name, group))
 
     # Add the two-die stream groups, which run on a bench of their own
     module = test_stream.TEST_MODULE.rsplit(".", 1)[-1]
-    for group, (build_name, _) in test_stream.GROUPS.items():
+    for group, (build_name, _) in ci_groups(test_stream).items():
         if STREAM_BUILDS[build_name].simulator != "verilator":
             continue
         runs.setdefault(build_name, []).append(

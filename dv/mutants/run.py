@@ -98,7 +98,7 @@ def verdict(returncode, report, build):
         return "error", "no test report"
     cases = list(ElementTree.parse(report).getroot().iter("testcase"))
     if not cases:
-        return "error", "no test ran"
+        return "error", "no test ran, or only tests marked regress"
     for case in cases:
         if case.findall("failure") or case.findall("error"):
             return "error", f"{case.get('name')} failed outside the tests (build error or crash)"
@@ -109,6 +109,7 @@ def verdict(returncode, report, build):
 
 def run_row(row, root, timeout, test=None):
     folder = root / row["id"]
+    selection = [] if test else ["-m", "not regress"]
     test = test or row["test"]
     started = time.monotonic()
     print(f"[mutants] {row['id']} {row['unit']}:{row['line']} against {test}", flush=True)
@@ -116,10 +117,11 @@ def run_row(row, root, timeout, test=None):
         print(f"[mutants] {row['id']} line gone", flush=True)
         return row, "line gone", "old text not found on its line", 0.0
 
-    # Run the row's test on the copy
+    # Run the row's test on the copy. A row's own test runs without the regress tests, so a
+    # row whose test has left make test ends in an error instead of a kill that CI never sees.
     report = folder / "junit.xml"
     command = [sys.executable, "-m", "pytest", *test.split(), "-q", "-p", "no:cacheprovider",
-               f"--junitxml={report}"]
+               *selection, f"--junitxml={report}"]
     # Build the copies without coverage counters, which only the verdict would pay for
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"), BDF_COVERAGE="0",
                        PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")

@@ -19,7 +19,13 @@ def check_group(label, test_module, groups, name):
         f"{name}: " + ("; ".join(failures) or f"simulation {outcome}")
 
 
-def group_params(groups, known_failures):
-    """Group names as test parameters, the known failures marked as strict expected failures."""
-    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=known_failures[name]))
-            if name in known_failures else name for name in groups]
+def group_params(groups, known_failures, regress_groups=()):
+    """Group names as test parameters, the known failures marked as strict expected failures
+    and the regress groups marked to run in make regress only."""
+    params = []
+    for name in groups:
+        marks = [pytest.mark.regress] if name in regress_groups else []
+        if name in known_failures:
+            marks.append(pytest.mark.xfail(strict=True, reason=known_failures[name]))
+        params.append(pytest.param(name, marks=marks))
+    return params

@@ -30,10 +30,14 @@ GROUPS = {
     "rerun_odd_groups": ("rerun_odd_groups", ["MemorySmokeTest"]),
 }
 
+# Groups that run in make regress only. The large memory table takes about 17 minutes of
+# CPU time, and the small and sweep builds reach every line and cover point that it does.
+REGRESS_GROUPS = ("large_repair",)
+
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}
 
 
-@pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES))
+@pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES, REGRESS_GROUPS))
 def test_mbist(group):
     check_group("test_mbist", TEST_MODULE, GROUPS, group)

@@ -18,10 +18,13 @@ GROUPS = {
     "check_order": ("small", ["CheckOrderTest"]),
 }
 
+# Groups that run in make regress only
+REGRESS_GROUPS = ()
+
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}
 
 
-@pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES))
+@pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES, REGRESS_GROUPS))
 def test_mbist_resets(group):
     check_group("test_mbist_resets", TEST_MODULE, GROUPS, group)

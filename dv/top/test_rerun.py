@@ -19,6 +19,9 @@ GROUPS = {
     "rerun_odd_groups": ("rerun_odd_groups", ["RerunSweepTest", "RerunFillTest"]),
 }
 
+# Groups that run in make regress only
+REGRESS_GROUPS = ("rerun_large",)
+
 # Tests that fail against the design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}
 
@@ -40,6 +43,8 @@ def cases():
     for group, (_, tests) in GROUPS.items():
         for name in tests:
             marks = [pytest.mark.xdist_group(group)]
+            if group in REGRESS_GROUPS:
+                marks.append(pytest.mark.regress)
             reason = KNOWN_FAILURES.get((group, name))
             if reason:
                 marks.append(pytest.mark.xfail(strict=True, reason=reason))

@@ -49,6 +49,9 @@ ERROR_LIMIT = 20000
 ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
 OTHER_ERROR = re.compile(r"%(Error|Fatal)")
 
+# Groups that run in make regress only
+REGRESS_GROUPS = ()
+
 # Tests that fail on the present design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}
 
@@ -141,6 +144,8 @@ def cases():
     for group, (_, tests) in GROUPS.items():
         for test in tests:
             marks = [pytest.mark.xdist_group(group)]
+            if group in REGRESS_GROUPS:
+                marks.append(pytest.mark.regress)
             reason = KNOWN_FAILURES.get((group, test))
             if reason:
                 marks.append(pytest.mark.xfail(strict=True, reason=reason))
@@ -150,6 +155,8 @@ def cases():
 def assertion_cases():
     for group in GROUPS:
         marks = [pytest.mark.xdist_group(group)]
+        if group in REGRESS_GROUPS:
+            marks.append(pytest.mark.regress)
         known = KNOWN_ASSERTIONS.get(group)
         if known:
             marks.append(pytest.mark.xfail(strict=True, raises=AssertionError, reason=known[1]))

@@ -81,13 +81,16 @@ def check_group(name):
 
 def marks_of(name):
     """Keep the initial state groups on the worker that compares them."""
-    marks = []
+    marks = [pytest.mark.regress] if name in REGRESS_GROUPS else []
     if name in INITIAL_STATE_GROUPS:
         marks.append(pytest.mark.xdist_group("top_initial_state"))
     if name in KNOWN_FAILURES:
         marks.append(pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name]))
     return marks
 
+
+# Groups that run in make regress only
+REGRESS_GROUPS = ("large",)
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}
