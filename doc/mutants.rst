@@ -25,7 +25,11 @@ You run every row to its result with::
 rows whose status is ``ci`` and then ``dv/mutants/proofs/prove.py`` on the rows whose
 status is ``equivalent`` (see `Equivalence proofs`_). For each ``ci`` row, ``run.py``
 copies ``rtl/``, ``dv/`` and ``pytest.ini`` into ``$BDF_BUILD_DIR/mutants/<id>/``,
-applies the row there and runs the row's test with pytest. Rows run in parallel, one per
+applies the row there and runs the row's test with pytest. The copies are built without
+coverage counters and without C++ optimization (``BDF_COVERAGE=0`` and
+``BDF_UNOPTIMIZED=1``), because each model is compiled for one run. The row's test runs
+with ``-m "not regress"``, so a row whose test is marked ``regress`` ends in an error and
+must be given a test of ``make test``. Rows run in parallel, one per
 core that ``nproc`` reports by default (``MUTANT_JOBS``). You can pick rows with
 ``--ids``, the number of parallel rows with ``-j`` and the wall-clock limit per row with
 ``--timeout`` (900 s by default). With ``--test`` the picked rows run against another

@@ -5,8 +5,10 @@ Verification
 Every expected value comes from the transaction-level model in ``dv/model``, which is
 written from the interface specification alone, or from an independent implementation
 (galois for the polynomials, kyupy for the reference CUT). The design is never its own
-reference. All tests run from pytest with ``make test`` on fixed seeds, in Verilator with
-assertions on and every bound checker of ``rtl/bdf_lbist_sva.f`` attached. The four-state
+reference. All tests run from pytest on fixed seeds, in Verilator with
+assertions on and every bound checker of ``rtl/bdf_lbist_sva.f`` attached. ``make test``
+runs them in CI, apart from the few that are marked ``regress`` (see `Parallel runs`_),
+and ``make regress`` runs all of them before a release. The four-state
 runs of the reference CUT use Icarus Verilog instead, which has no concurrent assertions, so
 there a cocotb monitor takes the place of the X checker.
 
@@ -454,9 +456,9 @@ between them they reach both ends of every memory parameter range.
      - a test with repair on every memory of the sweep builds
 
 ``LargeRepairTest`` is the ``large_repair`` group of ``dv/top/test_mbist.py`` and runs in
-``make test``. You can run it alone with ``pytest dv/top/test_mbist.py -k large_repair``.
-It runs on the model of the ``rerun_large`` build, which ``dv/top/test_rerun.py`` compiles
-anyway. That build has the large build's memory table, eight domains and ``MBIST_PIPE`` 2,
+``make regress`` only. You can run it alone with ``pytest dv/top/test_mbist.py -k large_repair``.
+It runs on the model of the ``rerun_large`` build, which the ``rerun_large`` group of
+``dv/top/test_rerun.py`` also uses. That build has the large build's memory table, eight domains and ``MBIST_PIPE`` 2,
 and differs from ``large`` only in its CUT (64 chains of 48 cells with one stuck cell),
 which a memory session does not use. The ``large`` build itself would add a compile of its
 524,288 scan cells and clock all of them in every cycle of the passes. Memories 0 and 4
@@ -635,13 +637,41 @@ disable starts clears the transmit FIFO, so the tester loses only that word.
 Parallel runs
 -------------
 
-``make test`` runs pytest with pytest-xdist, one worker per core that ``nproc`` reports.
+``make test`` runs pytest with pytest-xdist, one worker per core that ``nproc`` reports,
+and deselects the tests marked ``regress`` (``-m "not regress"``). ``make regress`` runs
+the same way with every test. A test belongs to CI unless it carries
+``pytest.mark.regress``, so a new test file runs in ``make test`` without further work.
+The top-level modules list their regress groups in ``REGRESS_GROUPS``, which marks their
+tests and which ``dv/cover/report.py`` reads to leave their coverage files out. These are
+the regress groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Build
+     - Why it leaves CI
+   * - ``large`` (``test_top.py``)
+     - ``large``
+     - its compile takes about 500 s of CPU time at ``-O0``, and its run clocks 524,288 scan cells
+   * - ``large_repair`` (``test_mbist.py``)
+     - ``rerun_large``
+     - about 17 minutes of CPU time, and the build's compile about 350 s
+   * - ``rerun_large`` (``test_rerun.py``)
+     - ``rerun_large``
+     - it would keep the ``rerun_large`` compile in CI for one group
+
+The re-run's ``cut_si`` comparison still runs in CI on ``rerun_odd_groups``, the 8-domain
+pulses and 64-bit registers on ``wide``, and ``MBIST_PIPE`` 2 on ``small_pipe2`` and the
+sweep builds. Every mutant row's test stays in ``make test``.
+
+
 You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
 ``JOBS`` sets the jobs of ``make test``, ``make formal`` and ``make mutants`` at once. Every
 top-level group, re-run group and unit bench configuration is a pytest test of its own, and
 a worker is given the next one only when it is about to run out. The groups of
-``dv/top/test_top.py`` start first, because the large build and its long run are the
-longest chain of the suite. The other tests of ``dv/top`` follow, then those of
+``dv/top/test_top.py`` start first, because their builds take longest to compile (in
+``make regress`` the large build and its long run are the longest chain of the suite). The other tests of ``dv/top`` follow, then those of
 ``dv/units``, ``dv/targets`` and ``dv/cut``, and the model tests fill the time that is left.
 
 ``run_cocotb`` in ``dv/common/runner.py`` builds each configuration once, into

@@ -26,6 +26,10 @@ VERILATOR_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "uniq
 # Line, branch and cover point counts of every Verilator run, off with BDF_COVERAGE=0
 COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
 
+# C++ of a model compiled without optimization, with BDF_UNOPTIMIZED=1, for a model that
+# runs too few cycles to repay an optimized compile
+UNOPTIMIZED_BUILD_ARGS = ["-CFLAGS", "-O0"]
+
 # Put this interpreter first on PATH, because the Verilator makefile runs python3 with the
 # PYTHONPATH that cocotb passes down, and another version fails on that library path.
 INTERPRETER_BIN = str(Path(sys.executable).parent)
@@ -81,6 +85,10 @@ def child_cpu():
 
 def coverage_enabled():
     return os.environ.get("BDF_COVERAGE", "1") != "0"
+
+
+def unoptimized():
+    return os.environ.get("BDF_UNOPTIMIZED", "0") == "1"
 
 
 def coverage_file(test_module, build_name, testcase, run_name=None):
@@ -165,6 +173,8 @@ def run_cocotb(
     if simulator == "verilator":
         sources = [LINT_CONFIG] + sources
         build_args = VERILATOR_BUILD_ARGS + build_args
+        if unoptimized() and "-O0" not in build_args:
+            build_args += UNOPTIMIZED_BUILD_ARGS
         if verilator_seed is None:
             verilator_seed = seed
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed}"] + plusargs

@@ -122,9 +122,10 @@ def run_row(row, root, timeout, test=None):
     report = folder / "junit.xml"
     command = [sys.executable, "-m", "pytest", *test.split(), "-q", "-p", "no:cacheprovider",
                *selection, f"--junitxml={report}"]
-    # Build the copies without coverage counters, which only the verdict would pay for
+    # Build the copies without coverage counters, which only the verdict would pay for, and
+    # without C++ optimization, because each copy is compiled for one run
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"), BDF_COVERAGE="0",
-                       PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")
+                       BDF_UNOPTIMIZED="1", PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")
     with (folder / "pytest.log").open("w") as log:
         process = subprocess.Popen(command, cwd=folder, env=environment, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)

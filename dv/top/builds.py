@@ -164,6 +164,10 @@ class Build:
 # optimization, because these builds run only a few thousand cycles.
 SPLIT_ARGS = ("--output-split", "20000", "--output-split-cfuncs", "2000", "-CFLAGS", "-O0")
 
+# Compile a build without optimization when it runs one or two short groups. A small build
+# takes about 250 s of CPU time to compile at -Os and a few seconds to run.
+UNOPTIMIZED_ARGS = ("-CFLAGS", "-O0")
+
 
 REFERENCE_OVERRIDES = dict(
     NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_CHANNELS=4, NUM_DOMAINS=4, PRPG_WIDTH=32, MISR_WIDTH=32,
@@ -221,18 +225,20 @@ BUILDS = {
     build.name: build
     for build in [
         Build("small", "rtl/bdf_lbist_small.f", memories=SMALL_MEMORIES),
-        Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1, memories=SMALL_MEMORIES),
+        Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1, build_args=UNOPTIMIZED_ARGS,
+              memories=SMALL_MEMORIES),
         Build("unequal", "rtl/bdf_lbist_small.f", cut_unequal=1, cut_x_cell=1,
               memories=SMALL_MEMORIES),
         Build("large", "rtl/bdf_lbist_large.f", build_args=SPLIT_ARGS, single_run=True,
               memories=LARGE_MEMORIES, mbist_pipe=2),
-        Build("reference", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, memories=SMALL_MEMORIES),
+        Build("reference", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, build_args=UNOPTIMIZED_ARGS,
+              memories=SMALL_MEMORIES),
         Build("reference_cut", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, ref_cut=True,
               memories=SMALL_MEMORIES),
         Build("reference_x", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, ref_cut=True,
               x_mode=X_UNKNOWN, simulator="icarus", memories=SMALL_MEMORIES),
-        replace(Build("small_pipe2", "rtl/bdf_lbist_small.f", memories=SMALL_MEMORIES),
-                mbist_pipe=2),
+        replace(Build("small_pipe2", "rtl/bdf_lbist_small.f", build_args=UNOPTIMIZED_ARGS,
+                      memories=SMALL_MEMORIES), mbist_pipe=2),
         sweep("two_cells", ONE_MEMORY, 4, NUM_CHAINS=1, MAX_CHAIN_LEN=2, NUM_CHANNELS=1, NUM_DOMAINS=1,
               PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=1, NUM_SEEDS=1, GOLDEN_DEPTH=16,
               NUM_TP_CTRL=0, NUM_TP_OBS=0),
@@ -279,10 +285,10 @@ STREAM_BUILDS = {
         Build("stream_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16, SSN_WIDTH=32),
               memories=ONE_MEMORY),
         Build("stream_small8", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16),
-              memories=ONE_MEMORY),
+              build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY),
         Build("stream_narrow", "rtl/bdf_lbist.f",
               dict(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_CHANNELS=2, NUM_DOMAINS=2, PRPG_WIDTH=16,
                    MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=2, GOLDEN_DEPTH=16, NUM_TP_CTRL=0,
-                   NUM_TP_OBS=0, SSN_WIDTH=1), memories=ONE_MEMORY),
+                   NUM_TP_OBS=0, SSN_WIDTH=1), build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY),
     ]
 }
