@@ -164,8 +164,9 @@ class Build:
 # optimization, because these builds run only a few thousand cycles.
 SPLIT_ARGS = ("--output-split", "20000", "--output-split-cfuncs", "2000", "-CFLAGS", "-O0")
 
-# Compile a build without optimization when it runs one or two short groups. A small build
-# takes about 250 s of CPU time to compile at -Os and a few seconds to run.
+# Compile a build without optimization when it runs a few short groups. A small build takes
+# about 250 s of CPU time to compile at -Os and 75 s at -O0, and its groups run about 1.5
+# times as long at -O0.
 UNOPTIMIZED_ARGS = ("-CFLAGS", "-O0")
 
 
@@ -228,7 +229,7 @@ BUILDS = {
         Build("small_cpu", "rtl/bdf_lbist_small.f", cpu_in_cut=1, build_args=UNOPTIMIZED_ARGS,
               memories=SMALL_MEMORIES),
         Build("unequal", "rtl/bdf_lbist_small.f", cut_unequal=1, cut_x_cell=1,
-              memories=SMALL_MEMORIES),
+              build_args=UNOPTIMIZED_ARGS, memories=SMALL_MEMORIES),
         Build("large", "rtl/bdf_lbist_large.f", build_args=SPLIT_ARGS, single_run=True,
               memories=LARGE_MEMORIES, mbist_pipe=2),
         Build("reference", "rtl/bdf_lbist.f", REFERENCE_OVERRIDES, build_args=UNOPTIMIZED_ARGS,
@@ -257,7 +258,7 @@ BUILDS = {
 
         # Diagnostic re-run builds, each with one stuck cell in the CUT
         Build("rerun_small", "rtl/bdf_lbist_small.f", cut_fault_cell=5 * 256 + 100,
-              cut_fault_value=1, memories=SMALL_MEMORIES),
+              cut_fault_value=1, build_args=UNOPTIMIZED_ARGS, memories=SMALL_MEMORIES),
         Build("rerun_large", "rtl/bdf_lbist_large.f", dict(NUM_CHAINS=64, MAX_CHAIN_LEN=48),
               build_args=SPLIT_ARGS, cut_fault_cell=40 * 48 + 20, cut_fault_value=1,
               memories=LARGE_MEMORIES, mbist_pipe=2),
