@@ -660,10 +660,15 @@ the regress groups:
    * - ``rerun_large`` (``test_rerun.py``)
      - ``rerun_large``
      - it would keep the ``rerun_large`` compile in CI for one group
+   * - ``reference_long`` (``test_top.py``)
+     - ``reference_cut``
+     - its build is compiled for this group alone (about 290 s of CPU time with the run), and the small build checks the same interval signatures
 
-The re-run's ``cut_si`` comparison still runs in CI on ``rerun_odd_groups``, the 8-domain
-pulses and 64-bit registers on ``wide``, and ``MBIST_PIPE`` 2 on ``small_pipe2`` and the
-sweep builds. Every mutant row's test stays in ``make test``.
+Without these groups ``make test`` still reaches every line, every cover point and the
+same branches, all but the two named under Results. The re-run's ``cut_si`` comparison
+runs in CI on ``rerun_odd_groups``, the 8-domain pulses and 64-bit registers on ``wide``,
+and ``MBIST_PIPE`` 2 on ``small_pipe2`` and the sweep builds. Every mutant row's test stays
+in ``make test``.
 
 
 You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and

@@ -174,24 +174,45 @@ Python 3.12 or newer, so the script uses Python 3.12.
 build is compiled once for every test that uses it (Parallel runs in the verification
 document).
 
-The times below come from clean-clone runs of `.ci/run` with an empty `HOME` on a shared
-eight-core machine. The eight-core run is of this tree, with two layout runs of four
-threads each and a synthesis run beside it at a lower priority, which kept the load
-average between 9 and 35, so a quiet machine will be faster. The four-core and two-core
-runs were pinned with `taskset`, before memory BIST was added, while other jobs kept the
-load average between 15 and 45. The `large` group of `dv/top/test_top.py` and the large
-memory group set the length of `make test`. The two-core run of this tree has not been
-timed.
+`make test` runs every test of `dv` except the few that are marked `regress`, and
+`make regress` runs the whole suite, those included. Every release must pass
+`make regress` in full. A test runs in `make test` unless it carries
+`pytest.mark.regress`, so a new test file is in CI without further work. The regress
+tests are the `large` and `reference_long` groups of `dv/top/test_top.py`, the
+`large_repair` group of `dv/top/test_mbist.py` and the `rerun_large` group of
+`dv/top/test_rerun.py`, which between them need the compiles of the `large`,
+`rerun_large` and `reference_cut` builds. `make coverage`
+reads only the data that `make test` writes, and every mutant row's test runs in
+`make test`.
 
-| Target | What it runs | Eight cores, this tree | Four cores, before memory BIST | Two cores, before memory BIST |
-| --- | --- | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds and the collar | 20 s with `make elab` | about 10 s with `make elab` | about 25 s with `make elab` |
-| `make elab` | Yosys elaboration of both builds, no unintended latch, loop or undriven net | see `make lint` | see `make lint` | see `make lint` |
-| `make test` | model, table, fixture, unit and top-level tests with coverage counters (571 tests in this tree, 480 in the four-core and two-core runs) | 53 min 34 s | 48 min 46 s | 94 min 52 s |
-| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | 26 s | about 15 s | about 15 s |
-| `make formal` | SymbiYosys proofs of `dv/formal` | 2 min 2 s | 3 min 17 s | 3 min 45 s |
-| `make mutants` | the killed mutant rows against their tests and the eqy proofs of the equivalent rows (`doc/mutants.rst`) | 24 min 36 s (16 min 5 s for the rows, 8 min 31 s for the proofs) | 11 min (8 min 16 s for the rows, 2 min 45 s for the proofs) | 18 min 43 s (15 min 42 s for the rows, 3 min 1 s for the proofs) |
-| `.ci/run` | all of the above, with the creation of `.venv` | 81 min 52 s | 64 min 28 s | 119 min 36 s |
+Each build and simulation writes its wall-clock and CPU time to
+`$BDF_BUILD_DIR/sim/times.log`. The CPU times below were measured on this tree on a
+shared eight-core machine whose load average other jobs kept between 6 and 30. The
+two-core times are estimates that divide each target's CPU time by two. `.ci/run` has not
+been timed on two cores since the regress tests left `make test`.
+
+| Target | What it runs | CPU time | Two cores, estimated |
+| --- | --- | --- | --- |
+| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | not measured again (about 25 s on two cores before memory BIST) | 1 min |
+| `make test` | 566 model, table, fixture, unit and top-level tests with coverage counters | 88 min for `dv/top` and `dv/units`, and an assumed 15 min for the other folders, which were not measured | 52 min |
+| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 30 s | 30 s |
+| `make formal` | SymbiYosys proofs of `dv/formal` | about 16 min, from the proof times in `doc/verification.rst` | 8 min |
+| `make mutants` | the 42 killed rows against their tests, and the eqy proofs of the 6 equivalent rows (`doc/mutants.rst`) | 40 to 66 min for the rows, from their tests' build and run times | 20 to 33 min for the rows and 5 to 9 min for the proofs |
+| `.ci/run` | all of the above, with the creation of `.venv` | | 88 to 105 min |
+| `make regress` | `make test` and the 5 regress tests, which add the `large` (500 s), `rerun_large` (350 s) and `reference_cut` (240 s) compiles and about 17 min of memory BIST | not measured in whole | outside CI |
+
+The `dv/top` and `dv/units` figure is the 106 min that those folders took with every
+small build at `-Os` and `reference_long` in `make test`, less 13 min for the seven builds
+that now compile without optimization and 5 min for `reference_long`. At `-O0` a small
+build compiles in about 75 s of CPU time against 250 s at `-Os`, and its groups run 1.1 to
+2 times as long. Compiles make up about two thirds of the CPU time of `make test`, and no
+single test takes more than about 5 min of CPU time, so a two-core run ends close to its
+CPU time over two. The mutant rows are estimated from the build and run times of their
+tests in `make test`, whose coverage counters the mutant copies leave out. The estimate
+leaves the 90-minute limit on two cores unconfirmed, so the next step is a timed two-core
+run. The last timed runs of `.ci/run` took 81 min 52 s on eight cores for this tree and
+119 min 36 s on two cores for the tree before memory BIST, both with the regress tests
+still in `make test`.
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (221 min for the small build with streaming scan on a shared machine,
@@ -217,7 +238,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Pattern overhead in top-up sessions at the default INIT, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 4.00 / 4.00 / 2.00 (INIT 8 / 16 / 16) | `make test` (`dv/top`, `TopUpTest`) |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` (`dv/top`) |
 | Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 48.8% / 26.9% / 15.4% / 9.3% / 5.6% | `make toggle` |
-| Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make test` (`LongRunTest`) |
+| Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make regress` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (486 of 486) / 99.7% (708 of 710), and 100.0% / 99.7% (704 of 706) for the small builds alone | `make coverage` |
@@ -231,7 +252,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
 | Standard cells after synthesis, large / small build | none | 195,484 (and one SRAM macro) / 85,935, of which 107,859 / 45,002 are buffers | `make synth` |
 | Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
-| Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make test` (`LargeRepairTest`) |
+| Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make regress` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
 | Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 34 of 34 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
@@ -323,7 +344,7 @@ limit and the APB reset rule were added, which add a few gates.
   builds run a smoke test each and reach 68% to 87% of the lines on their own.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
   2). The sweep builds, which reach both ends of every memory parameter range, run one
-  test with repair each. The large build's memory table runs one group
+  test with repair each. The large build's memory table runs one group in `make regress`
   (`LargeRepairTest`, on the `rerun_large` build, which has the large build's memories,
   domains and `MBIST_PIPE` 2 with a smaller CUT). Its memories 0 and 4 (14 address bits)
   take part in the repair load only, so no top-level pass drives bit 13 of
@@ -384,9 +405,8 @@ limit and the APB reset rule were added, which add a few gates.
   reduced large build before memory BIST (39,559 cells and the macro on a 1,443 x
   1,443 um die, setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro
   inputs).
-- `.ci/run` aims at half an hour on eight cores and must stay within 100 minutes on two.
-  This target is missed after two attempts to shorten the suite. The best two-core
-  figure is 119 min 36 s (before memory BIST, pinned with `taskset` while other jobs
-  loaded the machine), and the two-core run of this tree has not been timed. On eight
-  cores this tree took 81 min 52 s beside two layout runs. The large build's Verilator
-  compile and simulation, and the large memory group, set the length of `make test`.
+- `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
+  The two-core time of this tree is estimated at 88 to 105 minutes from measured CPU
+  times (Build and test), with the large builds and `reference_long` moved to
+  `make regress`, and has not been timed. `make mutants` and its proofs are the least
+  certain part of the estimate.
