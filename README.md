@@ -194,11 +194,11 @@ been timed on two cores since the regress tests left `make test`.
 | Target | What it runs | CPU time | Two cores, estimated |
 | --- | --- | --- | --- |
 | `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | not measured again (about 25 s on two cores before memory BIST) | 1 min |
-| `make test` | 566 model, table, fixture, unit and top-level tests with coverage counters | 88 min for `dv/top` and `dv/units`, and an assumed 15 min for the other folders, which were not measured | 52 min |
+| `make test` | 566 model, table, fixture, unit and top-level tests with coverage counters | 88 min for `dv/top` and `dv/units`, 10 min for the other folders | 49 min |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 30 s | 30 s |
 | `make formal` | SymbiYosys proofs of `dv/formal` | about 16 min, from the proof times in `doc/verification.rst` | 8 min |
 | `make mutants` | the 42 killed rows against their tests, and the eqy proofs of the 6 equivalent rows (`doc/mutants.rst`) | 40 to 66 min for the rows, from their tests' build and run times | 20 to 33 min for the rows and 5 to 9 min for the proofs |
-| `.ci/run` | all of the above, with the creation of `.venv` | | 88 to 105 min |
+| `.ci/run` | all of the above, with the creation of `.venv` | | 85 to 102 min |
 | `make regress` | `make test` and the 5 regress tests, which add the `large` (500 s), `rerun_large` (350 s) and `reference_cut` (240 s) compiles and about 17 min of memory BIST | not measured in whole | outside CI |
 
 The `dv/top` and `dv/units` figure is the 106 min that those folders took with every
@@ -406,7 +406,7 @@ limit and the APB reset rule were added, which add a few gates.
   1,443 um die, setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro
   inputs).
 - `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
-  The two-core time of this tree is estimated at 88 to 105 minutes from measured CPU
+  The two-core time of this tree is estimated at 85 to 102 minutes from measured CPU
   times (Build and test), with the large builds and `reference_long` moved to
   `make regress`, and has not been timed. `make mutants` and its proofs are the least
   certain part of the estimate.
