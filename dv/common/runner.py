@@ -3,6 +3,7 @@
 import hashlib
 import os
 import re
+import resource
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -24,6 +25,10 @@ VERILATOR_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "uniq
 
 # Line, branch and cover point counts of every Verilator run, off with BDF_COVERAGE=0
 COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+
+# C++ of a model compiled without optimization, with BDF_UNOPTIMIZED=1, for a model that
+# runs too few cycles to repay an optimized compile
+UNOPTIMIZED_BUILD_ARGS = ["-CFLAGS", "-O0"]
 
 # Put this interpreter first on PATH, because the Verilator makefile runs python3 with the
 # PYTHONPATH that cocotb passes down, and another version fails on that library path.
@@ -72,8 +77,18 @@ def record_time(message):
         log.write(f"{time.strftime('%H:%M:%S')} {message}\n")
 
 
+def child_cpu():
+    """CPU seconds of the finished child processes, compilers and simulators included."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def coverage_enabled():
     return os.environ.get("BDF_COVERAGE", "1") != "0"
+
+
+def unoptimized():
+    return os.environ.get("BDF_UNOPTIMIZED", "0") == "1"
 
 
 def coverage_file(test_module, build_name, testcase, run_name=None):
@@ -158,6 +173,8 @@ def run_cocotb(
     if simulator == "verilator":
         sources = [LINT_CONFIG] + sources
         build_args = VERILATOR_BUILD_ARGS + build_args
+        if unoptimized() and "-O0" not in build_args:
+            build_args += UNOPTIMIZED_BUILD_ARGS
         if verilator_seed is None:
             verilator_seed = seed
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed}"] + plusargs
@@ -183,6 +200,7 @@ def run_cocotb(
     wait_start = time.time()
     with exclusive(build_dir.with_name(build_dir.name + ".lock"), f"[runner] {build_name} build"):
         build_start = time.time()
+        build_cpu = child_cpu()
         runner.build(
             sources=sources,
             includes=list(includes),
@@ -194,10 +212,12 @@ def run_cocotb(
             timescale=("1ns", "1ps"),
         )
         record_time(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s "
-                    f"after waiting {build_start - wait_start:.0f} s")
+                    f"({child_cpu() - build_cpu:.0f} s of CPU) after waiting "
+                    f"{build_start - wait_start:.0f} s")
 
     # Run the tests and require at least one result
     test_start = time.time()
+    test_cpu = child_cpu()
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -209,7 +229,8 @@ def run_cocotb(
         test_dir=test_dir,
         timescale=("1ns", "1ps"),
     )
-    record_time(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s")
+    record_time(f"[runner] {build_name} {run_name}: simulated in {time.time() - test_start:.0f} s "
+                f"({child_cpu() - test_cpu:.0f} s of CPU)")
     test_count, failure_count = get_results(Path(results))
     assert test_count > 0, f"{test_module} ran no cocotb test on {toplevel}"
     assert failure_count == 0, f"{failure_count} of {test_count} cocotb tests failed"
