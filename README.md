@@ -10,7 +10,8 @@ and repair them with their spare rows and columns. A safety CPU runs it over APB
 tester can run all of it over JTAG. Every structural size is a parameter, and the block ships as a large and a
 small build.
 
-This is release 1.0 with memory BIST and repair and packetized streaming scan added. Every feature below is in the RTL
+This is release 1.0 with memory BIST and repair, packetized streaming scan and in-field
+test of one domain added. Every feature below is in the RTL
 and tested at the top level, and the known issues at the end list every target that is
 missed and every limit that is known, including what the layout and timing runs of the
 memory BIST do and do not show.
@@ -146,6 +147,45 @@ At `DIV` 2 a large die is accepted with `PACKET_CYCLES` 2 (at least 9 lanes) onl
 its capture window is at least 12 cycles long, and otherwise needs `PACKET_CYCLES` 1
 (at least 17 lanes).
 
+## In-field test of one domain
+
+While the car drives, the safety CPU can test the logic of one clock domain while every
+other domain keeps its clock, its state and its function. Set the scope bit and the domain
+`D` in `RUN_CFG` (bit 8 and bits 14:12) and start as usual. The block isolates `D`,
+stops its clock two cycles later, runs the BIST sessions of the list with only `D`'s
+clock, scan enable and chains taking part, and hands `D` back through a reset of `D`
+alone. A whole-chip run, the reset value of the scope bit, is unchanged.
+
+| Port | Width | Meaning |
+| --- | --- | --- |
+| `cut_domain_test` | `NUM_DOMAINS` | test mode per domain, equal to `cut_test_mode` on every bit in a whole-chip run, only bit `D` in a run of `D` |
+| `cut_iso` | `NUM_DOMAINS` | isolation of `D` from the rest of the chip, high only in a run of `D` |
+| `rst_domains` | `NUM_DOMAINS` | domains that `rst_req` asks the reset controller to reset, all ones except in a run of `D` |
+
+Four packed parameters describe the CUT: `CHAIN_DOMAIN` (domain of each chain),
+`TP_CTRL_DOMAIN` and `TP_OBS_DOMAIN` (domain of each test point enable) and
+`DOMAIN_CHAIN_LEN` (longest chain of each domain). A run of `D` loads
+`DOMAIN_CHAIN_LEN[D]` shift periods per pattern and masks every chain of another domain
+before the compactor. START refuses a run of one domain with configuration codes 25 to
+28 when `D` is not below `NUM_DOMAINS`, when a session is not a BIST session, when a
+session's domain set is not exactly `D`, or when a session enables a test point of
+another domain. If the reset controller does not answer within the handshake timeout,
+the ABORT key retries the reset request, in either scope.
+
+The CUT must meet these rules (In-field test of one domain in the specification gives
+them in full):
+
+- Isolation cells under `cut_iso[d]` hold every signal entering domain `d` at a fixed
+  value and every signal leaving it at its value under `d`'s functional reset.
+- `cut_domain_test[d]` replaces `cut_test_mode` wherever a domain's own logic is
+  concerned (X blocking, functional reset held off), and each memory collar takes its
+  `test_en` from `cut_domain_test` of its memory's domain.
+- The reset controller resets exactly the domains in `rst_domains` and keeps the others
+  running.
+- `cut_iso` is a single-cycle path: the block drives it within 6.0 ns of the `clk` edge,
+  and the clamps, wiring and capturing flop get the remaining 9.6 ns.
+- The APB master must not sit in the domain under test.
+
 ## Using it
 
 The interface specification (`doc/interface.rst`) defines every port, register, the
@@ -260,8 +300,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
 | Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
 | Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
-| Collar at 108 data bits (every other size at its maximum, the widest under 40,000 cells), routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish (39,014 cells after synthesis, 34,506 placed on a 1,187 x 1,187 um die, no global routing overflow) | `make pnr-collar` |
-| Collar at 108 data bits, worst setup (slow) / hold (fast) slack with the memory clock 2.0 ns late or early on its bus and chain ports | no negative slack | not measured after routing, +0.28 / +0.20 ns after global routing | `make pnr-collar` |
+| Collar at 80 data bits (every other size at its maximum) routed whole, every net routed, router DRC and antenna violations | 0 | 28,130 cells on a 1,089 x 1,089 um die, 28,128 signal nets routed and none unrouted, 0 router and 0 antenna violations, 88 min on four threads | `make pnr-collar` |
+| Collar at 80 data bits, worst setup (slow) / hold (fast) slack after routing with the memory clock 2.0 ns late or early on its bus and chain ports, every port's minimum and maximum delay checked | no negative slack | +0.05 ns / +0.19 ns, 459 ports checked | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | 51,379 cells on a 1,713 x 1,713 um die, 50,938 signal nets routed and none unrouted, 0 router and 0 antenna violations | `make pnr` (flow and routed timing, whose port check then fails, see Known issues) |
@@ -358,12 +398,11 @@ limit and the APB reset rule were added, which add a few gates.
   columns, or two spare rows and one spare column. The specification lists the smallest
   cases. MATS+ detects address decoder and rising transition faults with the solid
   background only.
-- The collar's layout (`make pnr-collar`, 108 data bits) has not finished. Two runs
-  were stopped for time, the second in detailed routing, so there are no routed DRC or
-  slack figures. After global routing its worst setup slack is +0.28 ns on the
-  `test_en` paths to the memory ports, whose setup budget is 1.3 ns, and routed wires
-  may push it negative. The hold of `test_en` is checked one cycle early, because it
-  changes only at a `clk` edge without a domain clock pulse. At its largest
+- The collar is laid out at 80 data bits (`make pnr-collar`), not at its largest
+  configuration, and not at 108 bits, whose two layouts were stopped in detailed routing.
+  Its worst routed setup slack, +0.05 ns from `cmd_addr` with the memory clock 2.0 ns
+  early, leaves little margin. The hold of `test_en` is checked one cycle early, because
+  it changes only at a `clk` edge without a domain clock pulse. At its largest
   configuration the collar is timed before placement only, where its bus inputs show
   -1.48 ns of hold slack against a memory clock 2.0 ns late, which the layout's hold
   repair must add. 37,083 of its 71,636 cells are buffers that the mapper inserted.
