@@ -287,11 +287,13 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
 | Mutants, 50 one-line faults (10 of them in the memory BIST units, 10 in the streaming units) | killed or proved equivalent, at most two waived | 42 killed, 6 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
-| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +5.50 ns / +6.22 ns | `make synth` |
+| Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +4.12 ns / +6.37 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
-| Standard cells after synthesis, large / small build | none | 195,484 (and one SRAM macro) / 85,935, of which 107,859 / 45,002 are buffers | `make synth` |
-| Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack, `ssn_data_in` and `ssn_data_out` | no negative slack | +1.81 / +1.02 ns in, +2.77 / +0.10 ns out | `make synth` |
+| Standard cells after synthesis, large / small build | none | 196,633 (and one SRAM macro) / 86,403, of which 108,480 / 45,136 are buffers | `make synth` |
+| Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack of the `ssn_clk` group (`ssn_data_in` setup, `ssn_data_out` hold) | no negative slack | +1.81 ns / +0.10 ns | `make synth` |
+| Crossings between `clk` and `ssn_clk` (Gray-coded pointers, emptying handshake, node enable and status), worst slack against their 15.625 ns maximum delay, large / small build | no negative slack | +14.65 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.76 ns / 0.23 to 0.25 ns | `make synth` |
+| Run-of-one-domain ports before placement, large / small build, worst setup (slow) / hold (fast) slack: `cut_iso` (single cycle, 9.6 ns output delay), `cut_domain_test`, `rst_domains` | no negative slack | `cut_iso` +5.77 / +0.11 ns and +5.79 / +0.10 ns, `cut_domain_test` +10.80 / +12.34 ns and +10.86 / +12.23 ns, `rst_domains` +10.51 / +0.14 ns and +10.41 / +0.22 ns | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make regress` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
 | Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 34 of 34 pass | `make test` (`dv/top/test_stream.py`) |
