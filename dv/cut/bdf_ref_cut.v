@@ -51,22 +51,25 @@ module bdf_ref_cut (
   wire                     iso_chirp_cpu = iso[0] | iso[2];
   wire                     iso_decim_cpu = iso[1] | iso[2];
 
-  wire [             15:0] decim_chirp_phase = chirp_phase & {16{~iso_chirp_decim}};
-  wire                     decim_chirp_active = chirp_active & ~iso_chirp_decim;
-  wire                     decim_chirp_sample_en = chirp_sample_en & ~iso_chirp_decim;
-  wire                     cpu_chirp_irq = chirp_irq & ~iso_chirp_cpu;
-  wire [             31:0] cpu_chirp_status = chirp_status & {32{~iso_chirp_cpu}};
-  wire [             63:0] cpu_decim_out = decim_out & {64{~iso_decim_cpu}};
-  wire [             31:0] cpu_decim_status = decim_status & {32{~iso_decim_cpu}};
-  wire                     cpu_decim_irq = decim_irq & ~iso_decim_cpu;
-  wire                     chirp_cfg_wr_en = cfg_wr_en & ~iso_chirp_cpu;
-  wire [              7:0] chirp_cfg_wr_addr = cfg_wr_addr & {8{~iso_chirp_cpu}};
-  wire [             31:0] chirp_cfg_wr_data = cfg_wr_data & {32{~iso_chirp_cpu}};
-  wire                     decim_cfg_wr_en = cfg_wr_en & ~iso_decim_cpu;
-  wire [              7:0] decim_cfg_wr_addr = cfg_wr_addr & {8{~iso_decim_cpu}};
-  wire [             31:0] decim_cfg_wr_data = cfg_wr_data & {32{~iso_decim_cpu}};
-  wire                     decim_cpu_rd_en = cpu_rd_en & ~iso_decim_cpu;
-  wire [              3:0] decim_cpu_rd_addr = cpu_rd_addr & {4{~iso_decim_cpu}};
+  // Keep each clamp as a gate of its own, like a placed isolation cell.
+  // Folded into a mux whose select comes from the other domain, a clamp lets
+  // that domain's X through in the three-valued capture model.
+  (* keep *)wire [             15:0] decim_chirp_phase = chirp_phase & {16{~iso_chirp_decim}};
+  (* keep *)wire                     decim_chirp_active = chirp_active & ~iso_chirp_decim;
+  (* keep *)wire                     decim_chirp_sample_en = chirp_sample_en & ~iso_chirp_decim;
+  (* keep *)wire                     cpu_chirp_irq = chirp_irq & ~iso_chirp_cpu;
+  (* keep *)wire [             31:0] cpu_chirp_status = chirp_status & {32{~iso_chirp_cpu}};
+  (* keep *)wire [             63:0] cpu_decim_out = decim_out & {64{~iso_decim_cpu}};
+  (* keep *)wire [             31:0] cpu_decim_status = decim_status & {32{~iso_decim_cpu}};
+  (* keep *)wire                     cpu_decim_irq = decim_irq & ~iso_decim_cpu;
+  (* keep *)wire                     chirp_cfg_wr_en = cfg_wr_en & ~iso_chirp_cpu;
+  (* keep *)wire [              7:0] chirp_cfg_wr_addr = cfg_wr_addr & {8{~iso_chirp_cpu}};
+  (* keep *)wire [             31:0] chirp_cfg_wr_data = cfg_wr_data & {32{~iso_chirp_cpu}};
+  (* keep *)wire                     decim_cfg_wr_en = cfg_wr_en & ~iso_decim_cpu;
+  (* keep *)wire [              7:0] decim_cfg_wr_addr = cfg_wr_addr & {8{~iso_decim_cpu}};
+  (* keep *)wire [             31:0] decim_cfg_wr_data = cfg_wr_data & {32{~iso_decim_cpu}};
+  (* keep *)wire                     decim_cpu_rd_en = cpu_rd_en & ~iso_decim_cpu;
+  (* keep *)wire [              3:0] decim_cpu_rd_addr = cpu_rd_addr & {4{~iso_decim_cpu}};
 
   // Build domain 0
   bdf_cut_chirp_seq #(

@@ -388,6 +388,44 @@ def test_ref_domains():
     progress(f"reference CUT domain checks: {len(passed)} passed, {time.time() - started:.1f} s")
 
 
+@pytest.mark.parametrize("domain", [0, 1, 2])
+def test_ref_isolated_domain_capture(ref_sim, domain):
+    """kyupy capture of one isolated domain with every other cell X: no X gets past a clamp."""
+    from dv.model.adapters import REF_TP_CTRL_DOMAIN, REF_TP_OBS_DOMAIN
+
+    ref_map = cut_sim.ref_cut_map()
+    cell_domain = np.repeat(ref_map["chain_domains"], ref_map["chain_lengths"])
+    own = cell_domain == domain
+    x_cells = [c for c in cut_sim.ref_x_cells() if own[c]]
+    ctrl = [bit for bit, d in enumerate(REF_TP_CTRL_DOMAIN) if d == domain]
+    obs = [bit for bit, d in enumerate(REF_TP_OBS_DOMAIN) if d == domain]
+    all_ctrl = sum(1 << bit for bit in ctrl)
+    all_obs = sum(1 << bit for bit in obs)
+
+    # Load the domain at random and every other cell with X
+    rng = np.random.default_rng(40 + domain)
+    loads = rng.integers(0, 2, size=(256, ref_map["num_cells"]), dtype=np.uint8)
+    loads[:, ~own] = X
+
+    # Try no points, each control enable alone, then every point of the domain
+    cases = [(0, 0, 1)] + [(1 << bit, 0, 1) for bit in ctrl] + [(all_ctrl, all_obs, 2)]
+    started = time.time()
+    leaks = []
+    for tp_ctrl_en, tp_obs_en, pulses in cases:
+        responses = ref_sim.capture(loads, [[domain]] * pulses, tp_ctrl_en, tp_obs_en,
+                                    domain=domain)
+        unknown = np.flatnonzero((responses == X).any(axis=0) & own)
+        leaked = [int(c) for c in unknown if c not in x_cells]
+        if leaked:
+            leaks.append(f"tp_ctrl_en {tp_ctrl_en:#06x}, tp_obs_en {tp_obs_en:#06x}: "
+                         f"{len(leaked)} cells, first at chain {ref_sim.cell_chain[leaked[0]]}, "
+                         f"cell {leaked[0] - ref_sim.offsets[ref_sim.cell_chain[leaked[0]]]}")
+        assert (responses[:, x_cells] == X).all(), "an X cell of the domain captured a known value"
+    progress(f"domain {domain} isolated, {len(cases)} point settings, 256 loads: "
+             f"{len(leaks)} with X past a clamp, {time.time() - started:.1f} s")
+    assert not leaks, f"X from another domain reaches domain {domain}: " + "; ".join(leaks)
+
+
 REF_PARAMS = dict(REF=1, NUM_CHAINS=64, MAX_CHAIN_LEN=128, NUM_DOMAINS=4, NUM_TP_CTRL=16,
                   NUM_TP_OBS=16)
 

@@ -25,12 +25,7 @@ GROUPS = {
 }
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
-KNOWN_FAILURES = {
-    ("reference_points", "DomainPointsTest"):
-        "in a run of domain 1 of the reference CUT with control point enable 4 on, the model "
-        "finds an X from another domain in a compacted cell of domain 1 (chain 26, cell 58 with "
-        "enable 4 alone), so TP_CTRL_DOMAIN[4] or the isolation of that point is wrong",
-}
+KNOWN_FAILURES = {}
 
 
 _cache = {}
