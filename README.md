@@ -451,6 +451,29 @@ limit and the APB reset rule were added, which add a few gates.
   reduced large build before memory BIST (39,559 cells and the macro on a 1,443 x
   1,443 um die, setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro
   inputs).
+- Runs of one domain are tested at the top level on the reference CUT (domains 0, 1 and
+  2), the small build, a one-domain sweep build and an eight-domain sweep build of 16
+  chains with unequal `DOMAIN_CHAIN_LEN` (`dv/top/test_domain.py`). The large build itself
+  runs no run of one domain, and neither does a stream-mode run, a retry through the TAP
+  bridge, or an abort that meets the configuration check or the entry of a run of one
+  domain. The sequencer states of the isolate and unisolate steps are not read from
+  `STATUS` in a test.
+- The fault coverage of each domain in a run of that domain (`make faults`) has not been
+  measured, because the fault-coverage flow has no run-of-one-domain mode yet. The
+  whole-chip figures above were measured before the reference CUT got its isolation
+  cells, which add 1,130 fault sites to its netlist and change no capture in a whole-chip
+  run.
+- The testbench's reset controller model releases the domains in the same cycle as it
+  drops `rst_ack`. The specification lets a controller release them earlier, which no
+  test exercises.
+- In the sweep fixture a control point enable reaches chains of other domains unless
+  `NUM_TP_CTRL` is a multiple of `NUM_DOMAINS`, which code 28 cannot see. Every sweep
+  build that runs a run of one domain meets that rule.
+- `syn/bdf_lbist.sdc` names bus ports with `[*]`, so a build with a single memory or a
+  single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
+  builds have neither.
+- The large die on a shared stream bus is not simulated: the two-die bench has two
+  small-build dies only.
 - `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
   The two-core time of this tree is estimated at 85 to 102 minutes from measured CPU
   times (Build and test), with the large builds and `reference_long` moved to
