@@ -472,8 +472,6 @@ limit and the APB reset rule were added, which add a few gates.
 - `syn/bdf_lbist.sdc` names bus ports with `[*]`, so a build with a single memory or a
   single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
   builds have neither.
-- The large die on a shared stream bus is not simulated: the two-die bench has two
-  small-build dies only.
 - `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
   The two-core time of this tree is estimated at 85 to 102 minutes from measured CPU
   times (Build and test), with the large builds and `reference_long` moved to
