@@ -164,7 +164,7 @@ gate:
 .PHONY: mutants
 
 mutants:
-	@echo "mutants: ci rows of dv/mutants/mutants.csv, build folder $(BDF_BUILD_DIR)"
+	@echo "mutants: ci rows of dv/mutants/mutants.csv and chosen.csv, build folder $(BDF_BUILD_DIR)"
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 	$(MAKE) --no-print-directory mutant-proofs
 

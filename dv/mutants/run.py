@@ -16,9 +16,11 @@ from pathlib import Path
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 TABLE = REPO_ROOT / "dv" / "mutants" / "mutants.csv"
+CHOSEN = REPO_ROOT / "dv" / "mutants" / "chosen.csv"
 WAIVERS = REPO_ROOT / "dv" / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
 STATUSES = ("ci", "equivalent", "waived", "survived", "pending")
+CHOSEN_STATUSES = ("ci", "pending")
 
 # Only a failing cocotb test counts as a kill, which includes the cycle watchdogs of the
 # benches and the bound assertions. A build error or a crash outside the tests does not.
@@ -156,6 +158,17 @@ def check_statuses(table, waivers):
         sys.exit("[mutants] waivers.csv must list exactly the rows with status waived")
 
 
+def check_chosen(chosen, table):
+    """Stop on a chosen row that is not ci or pending, or that takes the id of another row."""
+    wrong = [row["id"] for row in chosen if row["status"] not in CHOSEN_STATUSES]
+    if wrong:
+        sys.exit(f"[mutants] chosen rows must be ci or pending: {', '.join(wrong)}")
+    ids = [row["id"] for row in table + chosen]
+    repeated = sorted({name for name in ids if ids.count(name) > 1})
+    if repeated:
+        sys.exit(f"[mutants] rows with the same id: {', '.join(repeated)}")
+
+
 def report_other_rows(table, waivers):
     """Say what happens to every row that make mutants does not run against its test."""
     pending = [row["id"] for row in table if row["status"] == "pending"]
@@ -172,7 +185,8 @@ def report_other_rows(table, waivers):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--ids", nargs="+", help="rows to run, all ci rows by default")
+    parser.add_argument("--ids", nargs="+",
+                        help="rows to run, all ci rows of both tables by default")
     parser.add_argument("-j", "--jobs", type=int,
                         default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per row")
@@ -184,6 +198,11 @@ def main():
     waivers = {entry["id"]: entry["reason"].strip() for entry in read_csv(WAIVERS)} \
         if WAIVERS.exists() else {}
     check_statuses(table, waivers)
+
+    # Add the chosen rows, which run like the drawn ci rows
+    chosen = read_csv(CHOSEN)
+    check_chosen(chosen, table)
+    table = table + chosen
     if args.ids:
         unknown = set(args.ids) - {row["id"] for row in table}
         if unknown:

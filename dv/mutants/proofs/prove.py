@@ -99,6 +99,14 @@ PROOFS = {
                                 "u_ssn.u_tx_fifo.rd_data_q", "u_ssn.u_tx_fifo.rd_data",
                                 "u_ssn.tx_word", "u_ssn.u_node.tx_word"),
                  options=("multiclock on",)),
+    "M51": Proof(("bdf_seq",), ("u_seq.stream_q", "u_seq.entry_due", "u_seq.abort_stream",
+                                "u_seq.u_check.check_stream", "u_seq.u_check.global_code")),
+    "M56": Proof(("bdf_seq",), ("u_seq.u_check.packet_bits_q", "u_seq.u_check.field_over",
+                                "u_seq.u_check.global_code")),
+    "M58": Proof(("bdf_xmask", "bdf_compactor"),
+                 ("u_xmask.xmask_bits_q", "u_xmask.xmask_bits", "xmask_bits",
+                  "u_compactor.xmask_bits", "u_compactor.cmp_masked",
+                  "u_compactor.cmp_column_xor")),
 }
 
 
