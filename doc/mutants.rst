@@ -7,12 +7,18 @@ one-line fault in one RTL unit, given as the old and the new text of one line, t
 with the test that must catch it. A row is only ever applied to a copy of the sources in
 the build folder. The product has no switch, define or parameter that enables a mutant.
 
-The table holds 50 rows, 25 in control logic and 25 in data logic. The first draw gave
+The table holds 60 rows, 30 in control logic and 30 in data logic. The first draw gave
 30 rows over the logic BIST units. A second draw appended 10 rows over the memory BIST
-units, and a third 10 rows over the streaming units (``bdf_ssn_node``,
-``bdf_async_fifo``, ``bdf_ssn_link``, ``bdf_ssn`` and ``bdf_regfile_stream``, see
-`Drawing the table`_). A row leaves the table only if it no longer builds or
-its line is gone, and later draws only append rows.
+units, a third 10 rows over the streaming units (``bdf_ssn_node``,
+``bdf_async_fifo``, ``bdf_ssn_link``, ``bdf_ssn`` and ``bdf_regfile_stream``), and a
+fourth 10 rows over the units of the run of one domain (``bdf_seq``, ``bdf_seq_check``,
+``bdf_occ``, ``bdf_shift_ctrl`` and ``bdf_xmask``, see `Drawing the table`_). A row
+leaves the table only if it no longer builds or its line is gone, and later draws only
+append rows.
+
+A second, short table ``dv/mutants/chosen.csv`` holds faults that were chosen by hand
+for a check that a draw cannot aim at (see `Chosen faults`_). It is never drawn from or
+written by ``draw.py``.
 
 Running the mutants
 ===================
@@ -22,10 +28,11 @@ You run every row to its result with::
    make mutants
 
 ``make ci`` runs it after ``make test``. The target runs ``dv/mutants/run.py`` on the
-rows whose status is ``ci`` and then ``dv/mutants/proofs/prove.py`` on the rows whose
-status is ``equivalent`` (see `Equivalence proofs`_). For each ``ci`` row, ``run.py``
-copies ``rtl/``, ``dv/`` and ``pytest.ini`` into ``$BDF_BUILD_DIR/mutants/<id>/``,
-applies the row there and runs the row's test with pytest. Rows run in parallel, one per
+rows of both tables whose status is ``ci`` and then ``dv/mutants/proofs/prove.py`` on
+the rows whose status is ``equivalent`` (see `Equivalence proofs`_). For each ``ci``
+row, ``run.py`` copies ``rtl/``, ``dv/`` and ``pytest.ini`` into
+``$BDF_BUILD_DIR/mutants/<id>/``, applies the row there and runs the row's test with
+pytest. Rows run in parallel, one per
 core that ``nproc`` reports by default (``MUTANT_JOBS``). You can pick rows with
 ``--ids``, the number of parallel rows with ``-j`` and the wall-clock limit per row with
 ``--timeout`` (900 s by default). With ``--test`` the picked rows run against another
@@ -190,7 +197,7 @@ configuration. The files of the memory collar (those in ``rtl/bdf_mbist_collar.f
 not part of the block, so a row in one of them is linted with ``make lint-collar`` in the
 copy instead, which runs Verilator and slang at both ends of the collar's parameter
 ranges. A row that fails is dropped and the next line of the shuffle is taken. None of
-the 50 rows failed.
+the 60 rows failed.
 
 You append rows with ``python3 dv/mutants/draw.py --add N``. The new rows go to the class
 with fewer rows first and never reuse a line or the text of a line already in the table.
@@ -230,6 +237,43 @@ draw took five rows of each class. The shuffles of this draw run over the candid
 the named files only, so its rows do not depend on the other units. Without
 ``--files`` the script still draws the 30 rows of the first draw, with the same files,
 lines, occurrences and faults, from the sources of the commit that added the table.
+
+The rows M51 to M60 were drawn over the units of the run of one domain with::
+
+   python3 dv/mutants/draw.py --add 10 --files rtl/bdf_seq.v rtl/bdf_seq_check.v \
+       rtl/bdf_occ.v rtl/bdf_shift_ctrl.v rtl/bdf_xmask.v
+
+The five files held 476 candidate lines, 470 in control and 6 in data logic, and the
+draw took five rows of each class. The table was committed with the ten rows as
+``pending`` before any of them was run.
+
+Chosen faults
+=============
+
+A drawn row lands wherever the shuffle puts it, so a rule that needs a mutant of its own
+gets one in ``dv/mutants/chosen.csv``. That table has the columns of ``mutants.csv``,
+and its ids run from ``C01`` upwards. A chosen row belongs to neither class of the draw,
+and ``draw.py`` does not read it, so the next draw keeps its balance and its seed. A
+later draw can still pick the line of a chosen row, with its own fault.
+
+``run.py`` applies and runs a chosen row exactly like a drawn one, and ``make mutants``
+runs every chosen row with status ``ci``. A chosen row is there to be caught, so it takes
+no waiver and no proof. Its status must be ``ci``, or ``pending`` before its first run,
+and ``run.py`` stops on any other status and on an id that both tables use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Row
+     - Fault
+     - Purpose
+   * - C01
+     - ``iso_count_q <= RELEASE_LAST`` becomes ``iso_count_q <= 3'd0`` in the release
+       step of ``bdf_seq``
+     - ``cut_iso[D]`` falls one edge after the release ``Y`` instead of two, which breaks
+       the exit order of a run of one domain. The bound assertion
+       ``a_own_unisolate_in_reset`` of ``bdf_domain_checker`` must catch it.
 
 Equivalence proofs
 ==================
@@ -354,9 +398,28 @@ The entry of M14 shows that this survivor is not equivalent.
      - ``u_diag.diag_golden_q``
      - ``pdr``
      - equivalent
+   * - M51
+     - ``bdf_seq``
+     - ``u_seq.stream_q``, ``u_seq.entry_due``, ``u_seq.abort_stream`` and the
+       ``check_stream`` and ``global_code`` nets of ``u_seq.u_check``
+     - ``pdr``
+     - equivalent
+   * - M56
+     - ``bdf_seq``
+     - ``packet_bits_q``, ``field_over`` and ``global_code`` of ``u_seq.u_check``
+     - ``pdr``
+     - equivalent
+   * - M58
+     - ``bdf_xmask``, ``bdf_compactor``
+     - ``u_xmask.xmask_bits_q``, the ``xmask_bits`` nets of the top, of ``u_xmask`` and
+       of ``u_compactor``, and ``cmp_masked`` and ``cmp_column_xor`` of ``u_compactor``
+     - ``pdr``
+     - equivalent
 
 In the ``make mutants`` run below the seven proofs took 137 s, two at a time on a shared
 and heavily loaded eight-core machine. Each took between 16 s (M30) and 82 s (M09).
+The proofs of M51, M56 and M58 were run alone with ``prove.py``, two at a time on the
+same kind of machine, and took 73 s, 82 s and 12 s.
 
 Results
 =======
@@ -367,7 +430,9 @@ and waived. M14 survived every test until the diagnosis checker was added, and i
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
 a new test or a proof. Of the streaming draw (M41 to M50), eight rows are killed by the
 two-die stream groups of ``dv/top/test_stream.py`` and M45 and M48 are proved
-equivalent.
+equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
+are killed and M51, M56 and M58 are proved equivalent. The chosen row C01 is killed by
+the bound assertion that it was chosen for.
 
 ``make mutants`` ran on the committed RTL and tests with ``MUTANT_JOBS=2`` and
 ``MUTANT_PROOF_JOBS=2``, on a shared eight-core machine that other jobs kept heavily
@@ -381,6 +446,53 @@ killed in 302 s. Each unit-bench row took between 40 s and 66 s, and M37 took 21
 so M37 sets the time that these rows add to ``make mutants``. Each row was also run
 against every configuration of its unit bench, and M37 against its top-level group, and
 each of the recorded tests passes on the original RTL.
+
+The rows M51 to M60 were first run against the tests that ``draw.py`` gave them, the
+whole of ``dv/units/seq`` or ``dv/units/occ``, with ``-j 2``. M53, M54, M55, M57 and M60
+were killed there, and M51 and M56 survived all six test runs. The three rows of
+``bdf_xmask`` were run against single groups of ``dv/top`` instead of the whole folder.
+M52 was killed by ``small_topup``. M59 survived ``small_runs`` of ``test_top.py`` and
+was killed by ``unequal_masking``, the group of the dynamic mask. M58 survived
+``small_runs`` of both ``test_top.py`` and ``test_domain.py``. Each killed row then took
+the narrowest node that had failed for it.
+
+The seven killed rows and C01 were then run against their recorded tests with
+``run.py --ids M52 M53 M54 M55 M57 M59 M60 C01 -j 2``, which is what ``make mutants``
+does for them. All eight were killed in 228 s on a shared eight-core machine (load
+average about 8). Their run times below add up to 431 s of row time in
+``make mutants``. The six recorded tests pass on the original RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 15
+
+   * - Row
+     - Test
+     - Run time
+   * - M52
+     - ``test_top[small_topup]``
+     - 51 s
+   * - M53
+     - ``test_bdf_seq[narrow]``
+     - 11 s
+   * - M54
+     - ``test_bdf_occ[1-2]``
+     - 7 s
+   * - M55
+     - ``test_bdf_seq[narrow]``
+     - 12 s
+   * - M57
+     - ``test_bdf_seq[small]``
+     - 116 s
+   * - M59
+     - ``test_top[unequal_masking]``
+     - 63 s
+   * - M60
+     - ``test_bdf_seq[small]``
+     - 114 s
+   * - C01
+     - ``test_domain[small_runs-DomainRunTest]``
+     - 57 s
 
 Before their status changed, the survivors were run with ``run.py`` against the whole of
 ``dv/top`` (every group of ``test_top.py`` and the TAP tests) and against the group that
@@ -599,13 +711,70 @@ tests' fixed seed.
      - ``dv/units/mbist_collar/test_bdf_mbist_collar.py::test_bdf_mbist_collar[s1c1]``
      - killed, window against the allocation model (``collar_random_repair``)
 
+   * - M51
+     - ``bdf_seq``
+     - control
+     - ``dv/top``
+     - equivalent, proved by eqy
+   * - M52
+     - ``bdf_xmask``
+     - control
+     - ``dv/top/test_top.py::test_top[small_topup]``
+     - killed, assertion ``xmask_lfsr_steps`` (``TopUpTest``)
+   * - M53
+     - ``bdf_seq``
+     - control
+     - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
+     - killed, ``res_mem_repaired`` pulse of a memory session (``memory_sessions``)
+   * - M54
+     - ``bdf_shift_ctrl``
+     - control
+     - ``dv/units/occ/test_bdf_occ.py::test_bdf_occ[1-2]``
+     - killed, assertion ``slice0_after_w0`` (``mission_and_gates``)
+   * - M55
+     - ``bdf_seq``
+     - control
+     - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[narrow]``
+     - killed, CUT control moved during the check (``config_errors_directed``)
+   * - M56
+     - ``bdf_seq_check``
+     - data
+     - ``dv/top``
+     - equivalent, proved by eqy
+   * - M57
+     - ``bdf_seq_check``
+     - data
+     - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
+     - killed, strobe during the check (``scope_config_errors``)
+   * - M58
+     - ``bdf_xmask``
+     - data
+     - ``dv/top``
+     - equivalent, proved by eqy
+   * - M59
+     - ``bdf_xmask``
+     - data
+     - ``dv/top/test_top.py::test_top[unequal_masking]``
+     - killed, assertion ``xmask_dynamic_selected`` (``DynamicMaskTest``)
+   * - M60
+     - ``bdf_seq_check``
+     - data
+     - ``dv/units/seq/test_bdf_seq.py::test_bdf_seq[small]``
+     - killed, strobe during the check (``scope_config_errors``)
+   * - C01
+     - ``bdf_seq``
+     - control
+     - ``dv/top/test_domain.py::test_domain[small_runs-DomainRunTest]``
+     - killed, assertion ``a_own_unisolate_in_reset`` (``DomainRunTest``)
+
 Survivors
 ---------
 
-Seven rows survived every test. Six of them cannot change any output of the block, and
-one showed a missing check. Five of the six are proved in ``make mutants`` and have status
-``equivalent``. M17 has status ``waived``, with the reason below in ``waivers.csv``. M14
-is now killed by a bound checker and has status ``ci``.
+Twelve rows survived every test that they were run against. Eleven of them cannot
+change any output of the block, and one showed a missing check. Nine of the eleven are
+proved in ``make mutants`` and have status ``equivalent``. M09 and M17 have status
+``waived``, with their reasons in ``waivers.csv``. M14 is now killed by a bound checker
+and has status ``ci``.
 
 .. list-table::
    :header-rows: 1
@@ -651,6 +820,20 @@ is now killed by a bound checker and has status ``ci``.
        valid bit. The node reads the transmit head only when it takes a word, and the
        receive word that ``bdf_ssn_link`` passes on is zero while the head is not valid.
      - proved
+   * - M51
+     - ``stream_q`` is read only by the configuration check, the stream entry count, the
+       stream abort and the top-up lead-in, and none of them acts in idle before the first
+       START. That edge loads ``stream_q`` from ``rf_ssn_source``.
+     - proved
+   * - M56
+     - ``packet_bits_q`` is loaded at every edge, and the check reads it only in its
+       fields step, which comes several edges after START.
+     - proved
+   * - M58
+     - The compactor takes ``xmask_bits`` only in the cycle after a slice edge, and
+       ``xmask_bits_q`` is loaded at every slice edge, so its reset value never reaches
+       the MISR.
+     - proved
 
 The M17 proof needs ``bdf_regfile`` (its golden port), ``bdf_seq``, ``bdf_shift_ctrl``
 and ``bdf_diag``. ``scorr`` merges the equal registers, but ``pdr`` did not finish within
@@ -692,3 +875,8 @@ MISR, where the entry has no high half. The argument for wider MISRs is the same
 ``placed_mask`` is zero in the low half whenever the high word is written. The proofs of
 M11, M14, M17 and M21 cut the sessions, tables and results parts of ``bdf_regfile`` at
 their ports, so the register values they hold are free inputs in those proofs.
+
+The rows of ``bdf_xmask`` (M52, M58 and M59) were not run against the whole of
+``dv/top``, which the draw gives them, but only against the groups named above. M51 and
+M56 were run against ``dv/units/seq`` only. C01 was run only against its
+``small_runs`` group.
