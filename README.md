@@ -281,8 +281,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make regress` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
-| RTL line / branch coverage, every build merged | at least 90% | 100.0% (486 of 486) / 99.7% (708 of 710), and 100.0% / 99.7% (704 of 706) for the small builds alone | `make coverage` |
-| Cover points of the test plan, memory BIST and streaming included | every point hit | 147 of 147 | `make coverage` |
+| RTL line / branch coverage, every build merged | at least 90% | 99.2% (515 of 519) / 97.8% (728 of 744), and 99.2% / 97.8% (724 of 740) for the small builds alone | `make coverage` |
+| Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 166 of 166 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 15 proofs: 14 passed in one run on a loaded machine, where `lock` timed out, and `lock` passed alone in 162 s after its wrapper was reworked | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
@@ -299,6 +299,11 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 34 of 34 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
+| Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in 12 groups of `dv/top/test_domain.py` | `make test` (`dv/top/test_domain.py`) |
+| Mission twin during and after runs of one domain (reference CUT and small build, domain 1 of the reference CUT resetting synchronously) | every flop of every other domain equal to the twin in every cycle of the run, every flop of every domain equal after the exit | met | `make test` (`SyncExitTest`, `DomainRunTest`, `dv/top/test_twin.py`) |
+| Pattern period of a run of each of eight domains with longest chains of 64, 56, 48 and 40 cells, `DIV` 2 and 4 | `L_D * DIV + WN`, at most 4 shift cycles beyond `L_D` | met for every domain | `make test` (`DomainPeriodTest`) |
+| Handshake retry after a withheld `rst_ack`, run of one domain and whole chip | idle through the reset, the other domains untouched | met | `make test` (`HandshakeRetryTest`, `ChipRetryTest`) |
+| Other domains untouched from START to idle in a run of one domain, any abort, timeout and retry timing, 2 domains | proved | proved, unbounded (`abc pdr`), with planted faults F25 and F26 caught | `make formal` (`domain`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
 | Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
 | Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
