@@ -281,7 +281,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make regress` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
-| RTL line / branch coverage, every build merged | at least 90% | 99.2% (515 of 519) / 97.8% (728 of 744), and 99.2% / 97.8% (724 of 740) for the small builds alone | `make coverage` |
+| RTL line / branch coverage, every build merged | at least 90% | 100.0% (515 of 515) / 99.5% (728 of 732), and 100.0% / 99.5% (724 of 728) for the small builds alone | `make coverage` |
 | Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 166 of 166 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 15 proofs: 14 passed in one run on a loaded machine, where `lock` timed out, and `lock` passed alone in 162 s after its wrapper was reworked | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
@@ -468,6 +468,10 @@ limit and the APB reset rule were added, which add a few gates.
   whole-chip figures above were measured before the reference CUT got its isolation
   cells, which add 1,130 fault sites to its netlist and change no capture in a whole-chip
   run.
+- Two of the four branches that `make coverage` misses are new: the settle count of the
+  entry, which never counts down because `ISO_SETTLE_CYCLES` is 2, and a retry whose
+  synchronized `rst_ack` is still high when the request falls, which no test produces.
+  The other two are the unreachable branches listed before.
 - The testbench's reset controller model releases the domains in the same cycle as it
   drops `rst_ack`. The specification lets a controller release them earlier, which no
   test exercises.
