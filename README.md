@@ -471,7 +471,7 @@ limit and the APB reset rule were added, which add a few gates.
 - Two of the four branches that `make coverage` misses are new: the settle count of the
   entry, which never counts down because `ISO_SETTLE_CYCLES` is 2, and a retry whose
   synchronized `rst_ack` is still high when the request falls, which no test produces.
-  The other two are the unreachable branches listed before.
+  The other two were missed before the run of one domain was added.
 - The testbench's reset controller model releases the domains in the same cycle as it
   drops `rst_ack`. The specification lets a controller release them earlier, which no
   test exercises.
