@@ -338,6 +338,10 @@ The same re-alignment changed the spacing of the reset line of ``abort_pending_q
 text of M09 now stands on four lines of ``bdf_seq`` instead of five. The row's occurrence
 and line now name the fourth, which is the line that was drawn (the return to idle at the
 end of the exit handshake), because the nearest-line rule would otherwise pick another.
+
+The line of M15 was re-aligned by the formatter when the scope checks were added to
+``bdf_seq_check``, so its old and new text now carry the new spacing and its line number
+moved. The fault is the same.
 Its proof keeps ``bdf_mbist_ctrl`` too, because the pending abort now also reaches the
 memory BIST controller, which ignores it while no memory session runs. That proof
 stopped in the AIGER writer on the x fill of the algorithm table selects, which the
