@@ -226,38 +226,29 @@ reads only the data that `make test` writes, and every mutant row's test runs in
 `make test`.
 
 Each build and simulation writes its wall-clock and CPU time to
-`$BDF_BUILD_DIR/sim/times.log`. The CPU times below were measured on this tree on a
-shared eight-core machine whose load average other jobs kept between 6 and 30. The
-two-core times are estimates that divide each target's CPU time by two. `.ci/run` has not
-been timed on two cores since the regress tests left `make test`.
+`$BDF_BUILD_DIR/sim/times.log`. The times below come from clean clones of this tree run
+with an empty `HOME`, side by side on one eight-core machine: a two-core run pinned to
+cores 0 and 1 with `taskset`, and a six-core run pinned to the other six cores, which it
+shared with a layout run at the lowest priority. Each run of `make ci` stopped at
+`make coverage`, because the report did not yet read the runs of one domain. That was
+mended in `dv/cover/report.py`, the report then passed on the six-core run's data, and
+`make coverage`, `make formal` and `make mutants` were run again in the same clones.
+M15 was reported as a line that is gone, because the formatter had re-aligned it, and
+its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 
-| Target | What it runs | CPU time | Two cores, estimated |
+| Target | What it runs | Two cores | Six cores |
 | --- | --- | --- | --- |
-| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | not measured again (about 25 s on two cores before memory BIST) | 1 min |
-| `make test` | 566 model, table, fixture, unit and top-level tests with coverage counters | 88 min for `dv/top` and `dv/units`, 10 min for the other folders | 49 min |
-| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 30 s | 30 s |
-| `make formal` | SymbiYosys proofs of `dv/formal` | about 16 min, from the proof times in `doc/verification.rst` | 8 min |
-| `make mutants` | the 42 killed rows against their tests, and the eqy proofs of the 6 equivalent rows (`doc/mutants.rst`) | 40 to 66 min for the rows, from their tests' build and run times | 20 to 33 min for the rows and 5 to 9 min for the proofs |
-| `.ci/run` | all of the above, with the creation of `.venv` | | 85 to 102 min |
-| `make regress` | `make test` and the 5 regress tests, which add the `large` (500 s), `rerun_large` (350 s) and `reference_cut` (240 s) compiles and about 17 min of memory BIST | not measured in whole | outside CI |
-
-The `dv/top` and `dv/units` figure is the 106 min that those folders took with every
-small build at `-Os` and `reference_long` in `make test`, less 13 min for the seven builds
-that now compile without optimization and 5 min for `reference_long`. At `-O0` a small
-build compiles in about 75 s of CPU time against 250 s at `-Os`, and its groups run 1.1 to
-2 times as long. Compiles make up about two thirds of the CPU time of `make test`, and no
-single test takes more than about 5 min of CPU time, so a two-core run ends close to its
-CPU time over two. The mutant rows are estimated from the build and run times of their
-tests in `make test`, whose coverage counters the mutant copies leave out. The estimate
-leaves the 90-minute limit on two cores unconfirmed, so the next step is a timed two-core
-run. The last timed runs of `.ci/run` took 81 min 52 s on eight cores for this tree and
-119 min 36 s on two cores for the tree before memory BIST, both with the regress tests
-still in `make test`.
+| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 1 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
+| `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 68 min 19 s | 31 min 44 s |
+| `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
+| `make formal` | 16 SymbiYosys proofs of `dv/formal` | FORMAL2 | 5 min 28 s |
+| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | MUTANTS2 | 15 min 12 s for the rows and 4 min 29 s for the proofs |
+| `.ci/run` | all of the above | TOTAL2 | about 57 min |
+| `make regress` | `make test` and the 5 regress tests, which add the `large`, `rerun_large` and `reference_cut` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout (221 min for the small build with streaming scan on a shared machine,
-while the reduced large build with streaming scan did not finish within 3 hours 45
-minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (107 min for the small build on six threads, while the reduced large
+build at its earlier sizes did not finish within 3 hours 45 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -311,8 +302,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at 80 data bits, worst setup (slow) / hold (fast) slack after routing with the memory clock 2.0 ns late or early on its bus and chain ports, every port's minimum and maximum delay checked | no negative slack | +0.05 ns / +0.19 ns, 459 ports checked | `make pnr-collar` |
 | Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
 | Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
-| Small build with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | 51,379 cells on a 1,713 x 1,713 um die, 50,938 signal nets routed and none unrouted, 0 router and 0 antenna violations | `make pnr` (flow and routed timing, whose port check then fails, see Known issues) |
-| Small build with memory BIST and streaming scan, worst setup / hold slack | no negative slack after routing | +1.07 ns / +0.18 ns, every path group | `make pnr` (routed timing) |
+| Small build with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations | 0 | 51,457 cells on a 1,725 x 1,725 um die, 51,064 signal nets routed and none unrouted, 0 router and 0 antenna violations, 107 min on six threads | `make pnr` |
+| Small build after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked | no negative slack | +1.17 ns / +0.19 ns, 254 ports checked, stream crossings at least +14.28 ns against their maximum delay, `cut_iso` +4.13 / +0.86 ns | `make pnr` |
 | Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
 | Large build at reduced sizes, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.16 / +0.20 ns in the flow's timing after global routing | `make pnr PNR_BUILD=reduced` |
 
@@ -433,29 +424,16 @@ limit and the APB reset rule were added, which add a few gates.
   monitor does not check `tdo` and `tdo_en`, because it is written for the one-die bench,
   and the memory command bus is not compared with the model.
 - The maximum delay on the stream crossings between `clk` and `ssn_clk` and the
-  constraints of `cut_iso`, `cut_domain_test` and `rst_domains` have been timed on the
-  synthesized small and reduced builds only, and no layout has been run with them.
-- The small build of this RTL routed whole in 221 minutes (figures above), but the last
-  step of `make pnr`, the port check of `syn/pnr_report.py`, stopped with an error on the
-  falling-edge minimum output delay of `ssn_data_out` (`-clock_fall` with a delay of
-  -0.0000). The port check now reads every form of delay that `write_sdc` gives, but it
-  has not been run again on a routed database, so the stream and memory BIST port delays
-  of the routed small build are still not checked. The reduced large build of
-  this RTL has not finished after two attempts, so it has no routed DRC, slack or port
-  figures. Its second attempt placed, built the clock tree and routed globally with no
-  overflow and no negative slack in the flow's timing after global routing (setup
-  +0.16 ns, hold +0.20 ns), and its detailed router reached 0 violations, with its
-  antenna repair and rerouting rounds still running when it was stopped for time after
-  about 3 hours 45 minutes. The first attempts were stopped for time in detailed routing (small build,
-  an earlier streaming RTL) and in global placement (reduced large build). The flow also
-  reports one maximum
-  capacitance violation after global routing of the reduced large build. Earlier RTL
-  did route whole with 0 violations: the small build with memory BIST before streaming
-  scan (47,277 cells on a 1,660 x 1,660 um die, setup +1.20 ns and hold +0.17 ns, memory
-  BIST ports at most 4.44 ns and 1.52 ns against their 6.0 ns and 2.2 ns), and the
-  reduced large build before memory BIST (39,559 cells and the macro on a 1,443 x
-  1,443 um die, setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro
-  inputs).
+  constraints of `cut_iso`, `cut_domain_test` and `rst_domains` are timed after routing on
+  the small build only, and before placement on the large and reduced builds.
+- The reduced large build has not been laid out on this RTL or at its new sizes. Its
+  earlier attempt, at 32 chains, placed, built the clock tree and routed globally with no
+  overflow and no negative slack after global routing (setup +0.16 ns, hold +0.20 ns), and
+  its detailed router reached 0 violations, with its antenna repair rounds still running
+  when it was stopped for time after about 3 hours 45 minutes. The reduced large build
+  before memory BIST did route whole (39,559 cells and the macro on a 1,443 x 1,443 um die,
+  setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro inputs). The
+  synthesized small netlist of this RTL has not been simulated (`make gate`).
 - Runs of one domain are tested at the top level on the reference CUT (domains 0, 1 and
   2), the small build, a one-domain sweep build and an eight-domain sweep build of 16
   chains with unequal `DOMAIN_CHAIN_LEN` (`dv/top/test_domain.py`). The large build itself
