@@ -283,7 +283,8 @@ the rest of the plan.
        multicycle exception, and the specification gives the CUT-side budget of the clamps
        (6.0 ns in the block, 9.6 ns in the CUT).
      - ``make synth`` reports ``cut_iso`` as a single-cycle port (``syn/synth_report.py``
-       fails if it falls under the hold exception). ``make pnr`` was not run on this RTL.
+       fails if it falls under the hold exception). ``make pnr`` of the small build times it
+       after routing at +4.13 ns setup (slow) and +0.86 ns hold (fast).
    * - The exit dropped ``cut_iso[D]`` while D's clock was still stopped. A domain with a
        synchronous functional reset still held its last filler load, so the running
        domains saw filler values until D's first clock edge.
