@@ -274,10 +274,10 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (515 of 515) / 99.5% (728 of 732), and 100.0% / 99.5% (724 of 728) for the small builds alone | `make coverage` |
 | Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 166 of 166 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 15 proofs: 14 passed in one run on a loaded machine, where `lock` timed out, and `lock` passed alone in 162 s after its wrapper was reworked | `make formal` |
+| Formal proofs at small sizes | every proof passes | 16 of 16 | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
-| Mutants, 50 one-line faults (10 of them in the memory BIST units, 10 in the streaming units) | killed or proved equivalent, at most two waived | 42 killed, 6 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
+| Mutants, 60 drawn one-line faults (10 in the memory BIST units, 10 in the streaming units, 10 in the units of the run of one domain) and one chosen exit-order fault (deliberate test bugs, applied to copies) | killed or proved equivalent, at most two waived | 49 drawn rows and the chosen row killed, 9 proved equivalent by eqy, M09 and M17 waived | `make mutants` |
 | Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns (`mbist_chain_so` into the block), register to register +4.12 ns / +6.37 ns | `make synth` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (`cut_clk` path groups), large build, before placement | no negative slack | +10.59 ns / +12.34 ns | `make synth SYNTH_BUILD=large` |
 | Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks, small build, before placement | no negative slack | +10.55 ns / +12.23 ns | `make synth SYNTH_BUILD=small` |
