@@ -51,6 +51,10 @@ Test suites
      - the model against galois, a cell-by-cell reference and hand-worked cases
    * - ``dv/cut``
      - fixtures against their Python references, kyupy against four-state Icarus, the isolation, per-domain resets and mission workload of the reference CUT in Icarus
+   * - ``dv/top/test_domain.py``, ``dv/top/test_domain_tables.py``
+     - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes, abort, timeout, TAP reset, ``rst_n``, refusals 25 to 28, APB traffic, the first access after each reset, the pattern period of eight domains; legal and illegal domain tables at elaboration
+   * - ``dv/syn``
+     - the port delay reader of the layout check and the synthesis report against every delay form
    * - ``dv/top/test_twin.py``
      - the CUT equal to its mission twin after power-on and after a whole-chip run, and in a run of each domain every other domain equal to the twin in every cycle, with ``rst_ack`` withheld for a while
    * - ``dv/units/tech``
