@@ -241,9 +241,9 @@ its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 | `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 1 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
 | `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 68 min 19 s | 31 min 44 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
-| `make formal` | 16 SymbiYosys proofs of `dv/formal` | FORMAL2 | 5 min 28 s |
-| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | MUTANTS2 | 15 min 12 s for the rows and 4 min 29 s for the proofs |
-| `.ci/run` | all of the above | TOTAL2 | about 57 min |
+| `make formal` | 16 SymbiYosys proofs of `dv/formal` | 4 min 27 s | 5 min 28 s |
+| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 30 of the 51 rows in 21 min when the measurement ended, about 36 min for all rows and 8 min for the proofs by extrapolation | 15 min 12 s for the rows and 4 min 29 s for the proofs |
+| `.ci/run` | all of the above | about 115 to 120 min, by the figures above | about 58 min |
 | `make regress` | `make test` and the 5 regress tests, which add the `large`, `rerun_large` and `reference_cut` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
@@ -460,7 +460,9 @@ limit and the APB reset rule were added, which add a few gates.
   single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
   builds have neither.
 - `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
-  The two-core time of this tree is estimated at 85 to 102 minutes from measured CPU
-  times (Build and test), with the large builds and `reference_long` moved to
-  `make regress`, and has not been timed. `make mutants` and its proofs are the least
-  certain part of the estimate.
+  Both are missed after three attempts to shorten the suite. On two cores `make test`
+  alone took 68 min 19 s, `make formal` 4 min 27 s, and `make mutants` had run 30 of its
+  51 rows in 21 minutes when the measurement ended, so the whole run comes to about
+  115 to 120 minutes, which is at the limit of a two-core CI machine. On six cores beside a
+  layout the run took about 58 minutes. The compiles of the small builds for each mutant
+  row and the top-level groups of the `wide` and `small` builds take most of the time.
