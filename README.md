@@ -242,8 +242,8 @@ its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 | `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 68 min 19 s | 31 min 44 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
 | `make formal` | 16 SymbiYosys proofs of `dv/formal` | 4 min 27 s | 5 min 28 s |
-| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 30 of the 51 rows in 21 min when the measurement ended, about 36 min for all rows and 8 min for the proofs by extrapolation | 15 min 12 s for the rows and 4 min 29 s for the proofs |
-| `.ci/run` | all of the above | about 115 to 120 min, by the figures above | about 58 min |
+| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 33 min 29 s for the rows (M15 before its text was mended), proofs not timed (4 min 29 s on six cores) | 15 min 12 s for the rows and 4 min 29 s for the proofs |
+| `.ci/run` | all of the above | about 113 min, by the figures above | about 58 min |
 | `make regress` | `make test` and the 5 regress tests, which add the `large`, `rerun_large` and `reference_cut` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
@@ -461,8 +461,8 @@ limit and the APB reset rule were added, which add a few gates.
   builds have neither.
 - `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
   Both are missed after three attempts to shorten the suite. On two cores `make test`
-  alone took 68 min 19 s, `make formal` 4 min 27 s, and `make mutants` had run 30 of its
-  51 rows in 21 minutes when the measurement ended, so the whole run comes to about
-  115 to 120 minutes, which is at the limit of a two-core CI machine. On six cores beside a
+  alone took 68 min 19 s, `make formal` 4 min 27 s and the mutant rows 33 min 29 s, so
+  the whole run comes to about 113 minutes with the proofs, which is close to the limit
+  of a two-core CI machine. On six cores beside a
   layout the run took about 58 minutes. The compiles of the small builds for each mutant
   row and the top-level groups of the `wide` and `small` builds take most of the time.
