@@ -571,17 +571,7 @@ class DomainBase(BdfTest):
     async def finish_domain(self, dplan, label):
         """Check a finished run of one domain and read every result back."""
         report = self.domain_checker.check(dplan, current_cycle())
-        for message in report.errors:
-            self.fail(f"{label}: {message}")
-        plan = dplan.plan
-        self.mirror.apply_run(plan.result, config_error=not plan.entered)
-        self.env.scoreboard.mode = "idle"
-        await self.read_results()
-        await wait_cycles(2)
-        irq_en = self.mirror.value(regs.IRQ_EN)[0]
-        expected_irq = int(bool(self.mirror.sticky & irq_en))
-        self.expect(self.env.cut["irq"].value == expected_irq,
-                    f"{label}: irq is {self.env.cut['irq'].value}, expected {expected_irq}")
+        await self.check_results(dplan.plan, report, label)
         self.progress(f"{label}: {len(report.errors)} errors, isolate {report.isolate_edge}, "
                       f"release {report.release_edge}, idle {report.idle_edge}, "
                       f"{report.slices_checked} load slices and {report.unload_bits_checked} "

@@ -229,6 +229,15 @@ class BdfTest(CheckedTest):
     async def finish(self, plan, label):
         """Check a finished run against the model and read every result back."""
         report = self.checker.check(plan, current_cycle())
+        await self.check_results(plan, report, label)
+        self.progress(f"{label}: {len(report.errors)} timeline errors, "
+                      f"{report.slices_checked} load slices and {report.unload_bits_checked} "
+                      f"unload bits compared, sticky {self.mirror.sticky:#x}")
+        return report
+
+    async def check_results(self, plan, report, label):
+        """Report the checker's errors, apply the run to the register mirror, read every
+        result back and compare irq."""
         for message in report.errors:
             self.fail(f"{label}: {message}")
         self.mirror.apply_run(plan.result, config_error=not plan.entered)
@@ -239,10 +248,6 @@ class BdfTest(CheckedTest):
         expected_irq = int(bool(self.mirror.sticky & irq_en))
         self.expect(self.env.cut["irq"].value == expected_irq,
                     f"{label}: irq is {self.env.cut['irq'].value}, expected {expected_irq}")
-        self.progress(f"{label}: {len(report.errors)} timeline errors, "
-                      f"{report.slices_checked} load slices and {report.unload_bits_checked} "
-                      f"unload bits compared, sticky {self.mirror.sticky:#x}")
-        return report
 
     async def run_refused(self, run, sessions, result, label, make_plan):
         """Start a configuration that the check refuses, check it as a run that never enters
