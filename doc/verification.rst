@@ -65,6 +65,8 @@ Test suites
      - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
    * - ``dv/units/ssn_node``
      - stream node: field positions at every bus width, offset and packet length, sync, disable, reset, overrun, FIFO handshakes, listed below
+   * - ``dv/units/regfile``
+     - register file behind its APB slave: reset values, writable bits and errors of every register from both masters, the lock and the keys, masters that meet in one cycle, result records, sticky bits and ``irq``, golden reads against the prefetch, memory and stream windows, ``rst_n`` during accesses, listed below
    * - ``dv/top``
      - top level with the sweep CUT and the reference CUT, listed below
    * - ``dv/top/test_rerun.py``
@@ -643,6 +645,72 @@ The specification leaves some cycle timing open, and the testbench accepts the f
 that sees ``node_on`` high, for an out part that spans later bus cycles, is sent only in
 part, because the node sees its enable fall before those cycles. The emptying that the
 disable starts clears the transmit FIFO, so the tester loses only that word.
+
+Register file tests
+-------------------
+
+``dv/units/regfile`` tests ``bdf_regfile`` with all of its sub-blocks and the golden RAM
+wrapper, behind ``bdf_apb_slave`` and the reset synchronizer, wired as in the block. The
+testbench drives APB and the bridge request port, and plays the sequencer, the diagnosis
+unit, the memory BIST controller and the stream node at the register file's own ports.
+Expected values come from the register map in ``dv/model/regs.py``, which gives every
+register's reset value, writable bits and access. ``bdf_lock_checker`` and
+``bdf_answer_checker`` are bound through ``dv/units/regfile/bdf_regfile_bind.sv``. Every
+access is checked for its answer, its error flag and, on APB, its number of wait states.
+The build is the small one, and all tests run in one simulation on fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``register_map_after_reset``
+     - every mapped word and its unmapped neighbours read after reset over both ports,
+       then written with random data and strobes and read back, the sequencer-side
+       outputs of every session, and ``CTRL`` words that are not a full key
+   * - ``random_traffic``
+     - 800 random reads and writes, a third of them from both masters at once with the
+       bridge request offset by 0 to 2 cycles, then the whole map read back
+   * - ``same_cycle_masters``
+     - APB and bridge requests in the same cycle on one register, two START keys, and an
+       APB START with a bridge ABORT
+   * - ``lock_and_keys``
+     - every write refused from both masters while busy, START refused while busy, the
+       ABORT key from the bridge, ``STATUS``, sticky bits cleared only while idle, a
+       START from the bridge shown in ``STATUS`` bit 2
+   * - ``results_and_irq``
+     - result records over a run of four sessions with one failing interval, a run ended
+       by a configuration error that leaves them, and a run that clears them and is
+       aborted; ``ERROR_INFO``, and ``irq`` rising two edges after a sticky event
+   * - ``golden_arbitration``
+     - goldens written and read from both masters while a prefetch comes every five to
+       seven cycles, 2 to 4 wait states on APB, and every prefetch answered once with the
+       entry asked for
+   * - ``memory_and_stream_windows``
+     - controller writes to every window word read over APB and the window read port,
+       strobed master writes to words 5 to 7, words 0 and 1 cleared at START, the stream
+       node fields refused while the node is enabled, stream status and counts
+   * - ``reset_in_traffic``
+     - ``rst_n`` in the setup or access phase of an APB write, with and without a bridge
+       request, for 1 to 4 cycles; the APB outputs and ``irq`` low while it is low, the
+       held access ended with an error in the second cycle after the release, the
+       registers at reset and the goldens kept, and an access in the first cycle after
+       the release
+
+Some behaviour at these ports is internal to the block, and the testbench assumes the
+following.
+
+- The sequencer raises ``seq_busy`` in the cycle after ``rf_start`` and holds it for at
+  least two cycles. The testbench allows the register file three cycles to see it fall.
+- The result record written by ``diag_res_update``, ``seq_res_ran`` and
+  ``seq_res_aborted`` is that of ``seq_session``, which the testbench keeps equal to
+  ``seq_sess_sel``. ``diag_res_fail_first`` marks the first failing interval, and the
+  testbench raises it at most once per session. Intervals are reported in order from 0.
+- ``seq_res_clear`` clears every record and words 0 and 1 of every memory window.
+- ``ERROR_INFO`` shows ``seq_cfg_code`` and ``seq_cfg_session`` from a configuration
+  error, and ``seq_abort_source``, which the testbench holds from the abort until the
+  next START.
+- The memory BIST controller writes only the listed fields of a window word.
 
 Parallel runs
 -------------

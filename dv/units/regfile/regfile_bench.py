@@ -154,8 +154,12 @@ class RegfileBench:
     async def start(self):
         dut = self.dut
         self.drive(**IDLE_INPUTS)
-        dut.rst_n.value = 0
+
+        # Hold rst_n high for a period so that it has a falling edge to act on
+        dut.rst_n.value = 1
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
         cocotb.start_soon(self._monitor())
         await self.cycles(2)
         dut.u_regfile.u_clock_hold.tb_clocks_on.value = 1
@@ -184,20 +188,16 @@ class RegfileBench:
             self.irq_history.append(int(dut.rf_irq.value))
 
     # APB transfer, driven and sampled at falling edges
-    async def apb(self, address, write=False, data=0, strobe=0xF, setup_started=False):
-        """Run one APB transfer and return (rdata, error, wait states).
-
-        With setup_started the caller has already driven the setup phase, one edge ago.
-        """
+    async def apb(self, address, write=False, data=0, strobe=0xF):
+        """Run one APB transfer and return (rdata, error, wait states)."""
         dut = self.dut
-        if not setup_started:
-            dut.PSEL.value = 1
-            dut.PENABLE.value = 0
-            dut.PWRITE.value = int(write)
-            dut.PADDR.value = address
-            dut.PWDATA.value = data if write else 0
-            dut.PSTRB.value = strobe if write else 0
-            await FallingEdge(dut.clk)
+        dut.PSEL.value = 1
+        dut.PENABLE.value = 0
+        dut.PWRITE.value = int(write)
+        dut.PADDR.value = address
+        dut.PWDATA.value = data if write else 0
+        dut.PSTRB.value = strobe if write else 0
+        await FallingEdge(dut.clk)
         dut.PENABLE.value = 1
         waits = 0
         while not int(dut.PREADY.value):

@@ -6,14 +6,13 @@ import cocotb
 import pytest
 from cocotb.triggers import Combine, FallingEdge
 
-from dv.common.runner import REPO_ROOT, run_cocotb
+from dv.common.runner import REPO_ROOT, UNOPTIMIZED_BUILD_ARGS, run_cocotb
 from dv.model import regs
 from dv.units.regfile.regfile_bench import (
     BUILDS,
     GOLDEN_WAITS,
     BenchError,
     RegfileBench,
-    strobe_mask,
 )
 
 SEED = 20261222
@@ -626,6 +625,8 @@ async def reset_in_traffic(dut):
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_bdf_regfile(build, **kwargs):
+    # Compile without C++ optimization, because the simulation takes seconds and the
+    # optimized build most of a minute
     rtl = REPO_ROOT / "rtl"
     here = REPO_ROOT / "dv" / "units" / "regfile"
     run_cocotb(
@@ -650,5 +651,6 @@ def test_bdf_regfile(build, **kwargs):
         includes=[rtl / "include"],
         parameters=BUILDS[build],
         plusargs=[f"+build={build}"],
+        build_args=UNOPTIMIZED_BUILD_ARGS,
         **kwargs,
     )
