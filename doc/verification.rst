@@ -65,6 +65,8 @@ Test suites
      - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
    * - ``dv/units/ssn_node``
      - stream node: field positions at every bus width, offset and packet length, sync, disable, reset, overrun, FIFO handshakes, listed below
+   * - ``dv/units/compactor``
+     - compactor and MISR against the model's compactor and MISR: BIST and top-up unloads with every kind of mask, load 0, re-run and raw slices kept out, clears, ``rst_n`` during an unload
    * - ``dv/units/regfile``
      - register file behind its APB slave: reset values, writable bits and errors of every register from both masters, the lock and the keys, masters that meet in one cycle, result records, sticky bits and ``irq``, golden reads against the prefetch, memory and stream windows, ``rst_n`` during accesses, listed below
    * - ``dv/top``
@@ -711,6 +713,35 @@ following.
   error, and ``seq_abort_source``, which the testbench holds from the abort until the
   next START.
 - The memory BIST controller writes only the listed fields of a window word.
+
+Compactor and MISR tests
+------------------------
+
+``dv/units/compactor`` chains ``bdf_compactor`` into ``bdf_misr`` and plays the shift
+controller, the mask unit and the diagnosis unit around them. The testbench holds each
+slice's ``cut_so`` and ``xmask_bits`` for a whole shift period at ``DIV`` 2, 4 or 8 and
+pulses ``shift_slice`` once. Every MISR input word is compared with the model's
+compactor (``dv/model/compactor.py``) applied to the masked slice, in order, and
+``misr_state`` is compared with the model's MISR at every cycle. ``bdf_compactor_checker``
+is bound through ``dv/units/compactor/bdf_compactor_bind.sv``. The builds are
+``c32_m32`` (32 chains into a 32-bit MISR, one input per chain) and ``c100_m16`` (100
+chains into a 16-bit MISR, so most chains feed three inputs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``sessions_against_model``
+     - 12 sessions of BIST or top-up unloads with no mask, a sparse mask, a random mask
+       or every chain masked, the MISR cleared after some loads and after each session,
+       then a single one walked through every chain
+   * - ``rerun_and_first_load``
+     - no MISR input from the slices of load 0, of a re-run or of a raw unload, with a
+       signature other than zero held meanwhile, then the clear
+   * - ``reset_mid_unload``
+     - ``rst_n`` with a slice in the pipeline, the MISR zero and no input while it is
+       low, and a session started in the first cycle after the release
 
 Parallel runs
 -------------
