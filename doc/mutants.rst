@@ -436,9 +436,9 @@ Every row has a result. 34 rows are killed by their tests, four are proved equiv
 ``make mutants`` (M01, M11, M21 and M30), and M09 and M17 are equivalent by argument only
 and waived. M14 survived every test until the diagnosis checker was added, and is now killed
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
-a new test or a proof. Of the streaming draw (M41 to M50), eight rows are killed by the
-two-die stream groups of ``dv/top/test_stream.py`` and M45 and M48 are proved
-equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
+a new test or a proof. Of the streaming draw (M41 to M50), six rows are killed by the
+two-die stream groups of ``dv/top/test_stream.py``, M42 and M43 by the stream node bench,
+and M45 and M48 are proved equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
 are killed and M51, M56 and M58 are proved equivalent. The chosen row C01 is killed by
 the bound assertion that it was chosen for.
 
@@ -451,9 +451,10 @@ The rows M31 to M40 joined the ``ci`` rows after that run. They were run against
 tests in the table with ``run.py --ids M31 ... M40 -j 3``, which is what ``make mutants``
 does for them, on the same kind of shared machine (load average about 24). All ten were
 killed in 302 s. Each unit-bench row took between 40 s and 66 s, and M37 took 216 s,
-so M37 sets the time that these rows add to ``make mutants``. Each row was also run
-against every configuration of its unit bench, and M37 against its top-level group, and
-each of the recorded tests passes on the original RTL.
+so M37 set the time that these rows added to ``make mutants`` until it moved to a unit
+bench (see below). Each row was also run against every configuration of its unit bench,
+and M37 against its top-level group, and each of the recorded tests passes on the
+original RTL.
 
 The rows M51 to M60 were first run against the tests that ``draw.py`` gave them, the
 whole of ``dv/units/seq`` or ``dv/units/occ``, with ``-j 2``. M53, M54, M55, M57 and M60
@@ -502,6 +503,115 @@ average about 8). Their run times below add up to 431 s of row time in
      - ``test_domain[small_runs-DomainRunTest]``
      - 57 s
 
+Seventeen rows that a group of ``dv/top`` used to kill are now killed by a unit bench,
+because each top-level row builds the whole block with its CUT. The rows of the register
+file (M03, M13, M16, M19, M20, M24, M25, M26, M29 and M37) run against
+``dv/units/regfile``, the rows of the compactor and the MISR (M05, M22, M23, M27 and M28)
+against the ``c100_m16`` build of ``dv/units/compactor``, and the node rows M42 and M43
+against the ``w8_c2`` build of ``dv/units/ssn_node``. The FIFO rows M44, M46 and M47 keep
+``StreamTopUpTest``, because no unit bench contains ``bdf_async_fifo``. Each row was run
+with ``run.py --ids`` against its former test and against its new one, one row at a time,
+on a shared eight-core machine with a load average of about 20, and every new test passes
+on the original design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 10 30 10
+
+   * - Row
+     - Former test
+     - Run time
+     - New test
+     - Run time
+   * - M03
+     - ``test_top[small_registers]``
+     - 60 s
+     - ``test_bdf_regfile[small]``
+     - 26 s
+   * - M05
+     - ``test_top[middle]``
+     - 209 s
+     - ``test_bdf_compactor[c100_m16]``
+     - 16 s
+   * - M13
+     - ``test_top[small_registers]``
+     - 64 s
+     - ``test_bdf_regfile[small]``
+     - 23 s
+   * - M16
+     - ``test_top[small_registers]``
+     - 66 s
+     - ``test_bdf_regfile[small]``
+     - 22 s
+   * - M19
+     - ``test_top[small_registers]``
+     - 87 s
+     - ``test_bdf_regfile[small]``
+     - 22 s
+   * - M20
+     - ``test_top[small_registers]``
+     - 98 s
+     - ``test_bdf_regfile[small]``
+     - 23 s
+   * - M22
+     - ``test_top[middle]``
+     - 144 s
+     - ``test_bdf_compactor[c100_m16]``
+     - 12 s
+   * - M23
+     - ``test_top[small_runs]``
+     - 61 s
+     - ``test_bdf_compactor[c100_m16]``
+     - 11 s
+   * - M24
+     - ``test_jtag[BridgeReadTest]``
+     - 261 s
+     - ``test_bdf_regfile[small]``
+     - 21 s
+   * - M25
+     - ``test_top[small_registers]``
+     - 104 s
+     - ``test_bdf_regfile[small]``
+     - 27 s
+   * - M26
+     - ``test_top[small_registers]``
+     - 120 s
+     - ``test_bdf_regfile[small]``
+     - 27 s
+   * - M27
+     - ``test_top[middle]``
+     - 146 s
+     - ``test_bdf_compactor[c100_m16]``
+     - 15 s
+   * - M28
+     - ``test_top[middle]``
+     - 116 s
+     - ``test_bdf_compactor[c100_m16]``
+     - 14 s
+   * - M29
+     - ``test_jtag[BridgeReadTest]``
+     - 276 s
+     - ``test_bdf_regfile[small]``
+     - 19 s
+   * - M37
+     - ``test_mbist[small_repair_load]``
+     - 109 s
+     - ``test_bdf_regfile[small]``
+     - 20 s
+   * - M42
+     - ``test_stream[stream_small_topup-StreamTopUpTest]``
+     - 70 s
+     - ``test_bdf_ssn_node[w8_c2-node_sync]``
+     - 15 s
+   * - M43
+     - ``test_stream[stream_small_topup-StreamTopUpTest]``
+     - 67 s
+     - ``test_bdf_ssn_node[w8_c2-node_sync]``
+     - 15 s
+
+Together the seventeen rows took 2,058 s of row time against their former tests and
+328 s against the new ones.
+
 Before their status changed, the survivors were run with ``run.py`` against the whole of
 ``dv/top`` (every group of ``test_top.py`` and the TAP tests) and against the group that
 exercises their line (``small_registers`` for M11 and M21, ``small_runs`` for M14, M17
@@ -531,8 +641,8 @@ tests' fixed seed.
    * - M03
      - ``bdf_regfile``
      - control
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, ``CTRL`` write without a full key accepted (``register_map_after_reset``)
    * - M04
      - ``bdf_seq``
      - control
@@ -541,8 +651,8 @@ tests' fixed seed.
    * - M05
      - ``bdf_compactor``
      - control
-     - ``dv/top/test_top.py::test_top[middle]``
-     - killed, scoreboard (``BuildSmokeTest``)
+     - ``dv/units/compactor/test_bdf_compactor.py::test_bdf_compactor[c100_m16]``
+     - killed, MISR input against the model (``sessions_against_model``)
    * - M06
      - ``bdf_seq``
      - control
@@ -581,8 +691,8 @@ tests' fixed seed.
    * - M13
      - ``bdf_regfile``
      - control
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, unmapped read answered (``register_map_after_reset``)
    * - M14
      - ``bdf_diag``
      - control
@@ -596,8 +706,8 @@ tests' fixed seed.
    * - M16
      - ``bdf_regfile_sessions``
      - data
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, read-back of ``BASES`` (``register_map_after_reset``)
    * - M17
      - ``bdf_diag``
      - data
@@ -611,13 +721,13 @@ tests' fixed seed.
    * - M19
      - ``bdf_regfile``
      - data
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, read-back of a result record (``register_map_after_reset``)
    * - M20
      - ``bdf_regfile_tables``
      - data
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, read-back of an observe point word (``register_map_after_reset``)
    * - M21
      - ``bdf_regfile_golden``
      - data
@@ -626,43 +736,43 @@ tests' fixed seed.
    * - M22
      - ``bdf_compactor``
      - data
-     - ``dv/top/test_top.py::test_top[middle]``
-     - killed, scoreboard (``BuildSmokeTest``)
+     - ``dv/units/compactor/test_bdf_compactor.py::test_bdf_compactor[c100_m16]``
+     - killed, MISR input against the model (``sessions_against_model``)
    * - M23
      - ``bdf_misr``
      - data
-     - ``dv/top/test_top.py::test_top[small_runs]``
-     - killed, assertion ``misr_clear_to_zero`` (``BistRunTest``)
+     - ``dv/units/compactor/test_bdf_compactor.py::test_bdf_compactor[c100_m16]``
+     - killed, MISR state after a clear (``sessions_against_model``)
    * - M24
      - ``bdf_regfile``
      - data
-     - ``dv/top/test_jtag.py::test_jtag[BridgeReadTest]``
-     - killed, read data check (``BridgeReadTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, bridge read-back (``register_map_after_reset``)
    * - M25
      - ``bdf_regfile``
      - data
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterAccessTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, read-back of ``RUN_CFG`` (``register_map_after_reset``)
    * - M26
      - ``bdf_regfile_results``
      - data
-     - ``dv/top/test_top.py::test_top[small_registers]``
-     - killed, scoreboard (``RegisterLockTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, ``FAIL_SIG_LO`` after the records are cleared (``results_and_irq``)
    * - M27
      - ``bdf_compactor``
      - data
-     - ``dv/top/test_top.py::test_top[middle]``
-     - killed, scoreboard (``BuildSmokeTest``)
+     - ``dv/units/compactor/test_bdf_compactor.py::test_bdf_compactor[c100_m16]``
+     - killed, MISR input against the model (``sessions_against_model``)
    * - M28
      - ``bdf_misr``
      - data
-     - ``dv/top/test_top.py::test_top[middle]``
-     - killed, scoreboard (``BuildSmokeTest``)
+     - ``dv/units/compactor/test_bdf_compactor.py::test_bdf_compactor[c100_m16]``
+     - killed, MISR state against the model (``sessions_against_model``)
    * - M29
      - ``bdf_regfile``
      - data
-     - ``dv/top/test_jtag.py::test_jtag[BridgeReadTest]``
-     - killed, read data check (``BridgeReadTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, bridge read-back (``register_map_after_reset``)
    * - M30
      - ``bdf_diag``
      - data
@@ -701,8 +811,8 @@ tests' fixed seed.
    * - M37
      - ``bdf_regfile_mem``
      - data
-     - ``dv/top/test_mbist.py::test_mbist[small_repair_load]``
-     - killed, scoreboard (``RepairLoadTest``)
+     - ``dv/units/regfile/test_bdf_regfile.py::test_bdf_regfile[small]``
+     - killed, read-back of a repair source word (``register_map_after_reset``)
    * - M38
      - ``bdf_mbist_collar``
      - data
@@ -875,9 +985,8 @@ sequencer and the register file as well, and it was undecided within 1,200 s.
 What was not run
 ----------------
 
-The rows ran only against the tests named above, each with one seed. M37 ran only against
-its ``small_repair_load`` group, not against the rest of ``dv/top/test_mbist.py`` and
-``dv/top/test_mbist_resets.py``. No row was run against the large build, and the proofs
+The rows ran only against the tests named above, each with one seed. The rows that moved
+to a unit bench were run against the one build of the bench named above. No row was run against the large build, and the proofs
 cover the small build only. For M21 this means that the low half was proved at a 32-bit
 MISR, where the entry has no high half. The argument for wider MISRs is the same, because
 ``placed_mask`` is zero in the low half whenever the high word is written. The proofs of
