@@ -683,7 +683,8 @@ The build is the small one, and all tests run in one simulation on fixed seeds.
    * - ``results_and_irq``
      - result records over a run of four sessions with one failing interval, a run ended
        by a configuration error that leaves them, and a run that clears them and is
-       aborted; ``ERROR_INFO``, and ``irq`` rising two edges after a sticky event
+       aborted, with ``ERROR_INFO`` after each run and ``irq`` rising two edges after a
+       sticky event
    * - ``golden_arbitration``
      - goldens written and read from both masters while a prefetch comes every five to
        seven cycles, 2 to 4 wait states on APB, and every prefetch answered once with the
@@ -694,10 +695,10 @@ The build is the small one, and all tests run in one simulation on fixed seeds.
        node fields refused while the node is enabled, stream status and counts
    * - ``reset_in_traffic``
      - ``rst_n`` in the setup or access phase of an APB write, with and without a bridge
-       request, for 1 to 4 cycles; the APB outputs and ``irq`` low while it is low, the
-       held access ended with an error in the second cycle after the release, the
-       registers at reset and the goldens kept, and an access in the first cycle after
-       the release
+       request, for 1 to 4 cycles. The APB outputs and ``irq`` are low while it is low,
+       the held access ends with an error at the third edge after ``rst_n`` rises, the
+       registers are back at reset with the goldens kept, and an access in the first
+       cycle after the release completes normally
 
 Some behaviour at these ports is internal to the block, and the testbench assumes the
 following.
