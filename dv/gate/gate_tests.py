@@ -12,7 +12,7 @@ from dv.top.top_tests import SIM_TIMEOUT_MS, BuildSmokeTest
 CONTROL_OUTPUTS = (
     "cut_se", "cut_clk", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en", "rst_req", "irq",
     "tdo_en", "chan_strobe", "PREADY", "PSLVERR", "mbist_cmd_op", "mbist_mem_sel",
-    "mbist_chain_si",
+    "mbist_chain_si", "cut_domain_test", "cut_iso", "rst_domains", "ssn_data_out",
 )
 TCK_PERIOD_PS = 4 * CLOCK_PERIOD_PS
 RESET_CYCLES = 8
@@ -45,6 +45,9 @@ async def reset_from_x_test(dut):
     Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
     Clock(dut.tck, TCK_PERIOD_PS, unit="ps").start(start_high=False)
     Clock(dut.ssn_clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
+
+    # Let the clocks reach the netlist, which the bench holds off until this is set
+    dut.tb_clocks_on.value = 1
 
     # Show that the check sees the power-up X before any reset
     await ClockCycles(dut.clk, RESET_CYCLES)
