@@ -365,16 +365,84 @@ BUILDS = {
 STREAM_TOPLEVEL = "bdf_tb_stream"
 STREAM_SOURCES = [REPO_ROOT / "dv" / "top" / "bdf_tb_stream.v"]
 
+
+@dataclass(frozen=True)
+class StreamBuild:
+    """Two dies on one bus, die 0 first from the tester, each with a build of its own."""
+
+    name: str
+    dies: Tuple[Build, Build]
+    build_args: tuple = ()
+
+    @classmethod
+    def twins(cls, build):
+        return cls(build.name, (build, build), build.build_args)
+
+    @property
+    def mixed(self):
+        return self.dies[0] != self.dies[1]
+
+    @property
+    def simulator(self):
+        simulators = {die.simulator for die in self.dies}
+        if len(simulators) != 1:
+            raise ValueError(f"stream build {self.name} mixes simulators {sorted(simulators)}")
+        return simulators.pop()
+
+    def sources(self):
+        """RTL and testbench sources and include folders of both dies."""
+        sources, includes = [], []
+        for die in self.dies:
+            die_sources, die_includes, _ = die.sources()
+            sources += [source for source in die_sources if source not in sources]
+            includes += [folder for folder in die_includes if folder not in includes]
+        return sources, includes
+
+    def defines(self):
+        defines = {}
+        for die in self.dies:
+            defines.update(die.defines())
+        return defines
+
+    def hdl_parameters(self):
+        """Parameters of the two-die bench: each die's own under D0_ and D1_, and the width
+        of the bus that they share."""
+        values = {}
+        widths = set()
+        for index, die in enumerate(self.dies):
+            parameters = die.hdl_parameters()
+            widths.add(parameters.pop("SSN_WIDTH", None))
+            values.update({f"D{index}_{name}": value for name, value in parameters.items()})
+        if len(widths) != 1:
+            raise ValueError(f"stream build {self.name}: the dies differ in SSN_WIDTH {widths}")
+        width = widths.pop()
+        if width is not None:
+            values["SSN_WIDTH"] = width
+        return values
+
+
+# A package's large die first on the bus and its small die after it, both at the 8 lanes
+# they ship with. The large die keeps 16 channels, 8 domains and the 64-bit ring and MISR
+# on 64 chains of 16 cells. Keep the small die's chains at 38 cells or more, because the
+# bandwidth rule refuses its top-up sessions at DIV 4 below that on the 3-cycle packet
+# that both in parts need.
+MIXED_LARGE = Build("stream_mixed_large", "rtl/bdf_lbist_large.f",
+                    dict(NUM_CHAINS=64, MAX_CHAIN_LEN=16), memories=ONE_MEMORY, mbist_pipe=2)
+MIXED_SMALL = Build("stream_mixed_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=64),
+                    memories=ONE_MEMORY)
+
 STREAM_BUILDS = {
     build.name: build
     for build in [
-        Build("stream_small", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16, SSN_WIDTH=32),
-              memories=ONE_MEMORY),
-        Build("stream_small8", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16),
-              build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY),
-        Build("stream_narrow", "rtl/bdf_lbist.f",
-              dict(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_CHANNELS=2, NUM_DOMAINS=2, PRPG_WIDTH=16,
-                   MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=2, GOLDEN_DEPTH=16, NUM_TP_CTRL=0,
-                   NUM_TP_OBS=0, SSN_WIDTH=1), build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY),
+        StreamBuild.twins(Build("stream_small", "rtl/bdf_lbist_small.f",
+                                dict(MAX_CHAIN_LEN=16, SSN_WIDTH=32), memories=ONE_MEMORY)),
+        StreamBuild.twins(Build("stream_small8", "rtl/bdf_lbist_small.f", dict(MAX_CHAIN_LEN=16),
+                                build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY)),
+        StreamBuild.twins(Build("stream_narrow", "rtl/bdf_lbist.f",
+                                dict(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_CHANNELS=2, NUM_DOMAINS=2,
+                                     PRPG_WIDTH=16, MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=2,
+                                     GOLDEN_DEPTH=16, NUM_TP_CTRL=0, NUM_TP_OBS=0, SSN_WIDTH=1),
+                                build_args=UNOPTIMIZED_ARGS, memories=ONE_MEMORY)),
+        StreamBuild("stream_mixed", (MIXED_LARGE, MIXED_SMALL), UNOPTIMIZED_ARGS),
     ]
 }

@@ -51,23 +51,29 @@ def both_parts(offset=0, packet_cycles=1):
                         packet_cycles=packet_cycles)
 
 
+def die_parts(channels):
+    """Bits of each die's part, from the channels of both dies or of one build on both."""
+    pair = (channels, channels) if isinstance(channels, int) else tuple(channels)
+    return tuple(count + 1 for count in pair)
+
+
 def shared_packet(channels, width):
     """Packet cycles of two parts side by side."""
-    return -(-2 * (channels + 1) // width)
+    return -(-sum(die_parts(channels)) // width)
 
 
 def topup_layout(channels, width):
     """Both dies receive, die 0 at bit 0 and die 1 after it."""
     packet_cycles = shared_packet(channels, width)
-    return [receive_only(0, packet_cycles), receive_only(channels + 1, packet_cycles)], \
-        packet_cycles
+    return [receive_only(0, packet_cycles),
+            receive_only(die_parts(channels)[0], packet_cycles)], packet_cycles
 
 
 def mixed_layout(channels, width):
     """Die 0 transmits at bit 0, die 1 receives after it."""
     packet_cycles = shared_packet(channels, width)
-    return [transmit_only(0, packet_cycles), receive_only(channels + 1, packet_cycles)], \
-        packet_cycles
+    return [transmit_only(0, packet_cycles),
+            receive_only(die_parts(channels)[0], packet_cycles)], packet_cycles
 
 
 def spanning_layouts(channels, width):
@@ -96,31 +102,78 @@ class RunPlan:
         self.packets = []
 
 
+class DieSetup:
+    """Parameters, CUT model and reference model of one die's build."""
+
+    def __init__(self, build):
+        self.build = build
+        self.params = build.params()
+        p = self.params
+        sweep = SweepCutModel(p["NUM_CHAINS"], p["MAX_CHAIN_LEN"], p["NUM_DOMAINS"],
+                              p["NUM_TP_CTRL"], p["NUM_TP_OBS"], build.cut_unequal,
+                              build.cut_x_cell)
+        self.cut_model = SweepCutAdapter(sweep)
+        self.model = LbistModel({**p, **self.cut_model.model_params()})
+        self.channels = p["NUM_CHANNELS"]
+
+
 class StreamTest(CheckedTest):
-    """Brings both dies out of reset and runs the scenario of a subclass."""
+    """Brings both dies out of reset and runs the scenario of a subclass.
+
+    Each die has a setup of its own, and on a bench of one build both dies share one. A test
+    that takes every size from the die it works on sets PER_DIE and may run on a bench of
+    two builds. The others use params, model, cut_model and channels, which refuse to
+    answer there.
+    """
+
+    PER_DIE = False
 
     def build_phase(self):
         super().build_phase()
         self.build = STREAM_BUILDS[cocotb.plusargs["bdf_build"]]
-        self.params = self.build.params()
+        first = DieSetup(self.build.dies[0])
+        self.setups = [first, DieSetup(self.build.dies[1]) if self.build.mixed else first]
         self.env = StreamEnv("env", self)
-        p = self.params
-        sweep = SweepCutModel(p["NUM_CHAINS"], p["MAX_CHAIN_LEN"], p["NUM_DOMAINS"],
-                              p["NUM_TP_CTRL"], p["NUM_TP_OBS"], self.build.cut_unequal,
-                              self.build.cut_x_cell)
-        self.cut_model = SweepCutAdapter(sweep)
-        self.model = LbistModel({**p, **self.cut_model.model_params()})
         self.rng = random.Random(zlib.crc32(type(self).__name__.encode()))
-        self.channels = p["NUM_CHANNELS"]
-        self.width = p["SSN_WIDTH"]
+        self.die_channels = tuple(setup.channels for setup in self.setups)
+        self.width = first.params["SSN_WIDTH"]
         self.last_results = {}
+
+    def one_build(self, name):
+        if self.build.mixed:
+            raise AssertionError(f"{type(self).__name__} asks for {name} of both dies, and "
+                                 f"the dies of the {self.build.name} build differ")
+        return self.setups[0]
+
+    @property
+    def params(self):
+        return self.one_build("the parameters").params
+
+    @property
+    def model(self):
+        return self.one_build("the model").model
+
+    @model.setter
+    def model(self, value):
+        self.one_build("the model").model = value
+
+    @property
+    def cut_model(self):
+        return self.one_build("the CUT model").cut_model
+
+    @property
+    def channels(self):
+        return self.one_build("the channels").channels
 
     async def run_phase(self):
         self.raise_objection()
         await self.env.bring_up()
-        self.progress(f"{type(self).__name__} on the {self.build.name} build, "
-                      f"{self.width} lanes, {self.channels} channels")
+        builds = " and ".join(dict.fromkeys(setup.build.name for setup in self.setups))
+        self.progress(f"{type(self).__name__} on the {builds} build, {self.width} lanes, "
+                      f"{' and '.join(map(str, dict.fromkeys(self.die_channels)))} channels")
         try:
+            if self.build.mixed and not self.PER_DIE:
+                raise AssertionError(f"{type(self).__name__} runs on one build only")
             await self.scenario()
         except (stream.StreamTimingIncomplete, AssertionError) as error:
             self.fail(f"scenario stopped: {error}")
@@ -135,41 +188,51 @@ class StreamTest(CheckedTest):
     def die(self, index):
         return self.env.dies[index]
 
-    def all_domains(self):
-        return (1 << self.params["NUM_DOMAINS"]) - 1
+    def all_domains(self, die=0):
+        return (1 << self.setups[die].params["NUM_DOMAINS"]) - 1
 
-    def seeds(self):
-        width = self.params["PRPG_WIDTH"]
-        return [self.rng.getrandbits(width) | 1 for _ in range(self.params["NUM_SEEDS"])]
+    def seeds(self, die=0):
+        params = self.setups[die].params
+        return [self.rng.getrandbits(params["PRPG_WIDTH"]) | 1
+                for _ in range(params["NUM_SEEDS"])]
 
-    def random_words(self, run, session):
-        count = self.model.init_eff(run, session) + self.params["MAX_CHAIN_LEN"]
-        return [[self.rng.getrandbits(self.channels) for _ in range(count)]
+    def random_words(self, run, session, die=0):
+        setup = self.setups[die]
+        count = setup.model.init_eff(run, session) + setup.params["MAX_CHAIN_LEN"]
+        return [[self.rng.getrandbits(setup.channels) for _ in range(count)]
                 for _ in range(session.patterns + 1)]
 
-    def topup(self, run, patterns, init=0, checkpoint=0, **fields):
-        values = dict(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=patterns,
+    def topup(self, run, patterns, init=0, checkpoint=0, die=0, **fields):
+        values = dict(mode=regs.MODE_TOPUP, domains=self.all_domains(die), patterns=patterns,
                       init=init, checkpoint=checkpoint, dynamic_masking=1, **FOUR_SLOTS)
         values.update(fields)
         session = Session(**values)
-        session.channel_words = self.random_words(run, session)
+        session.channel_words = self.random_words(run, session, die)
         return session
 
-    def bist(self, patterns, **fields):
-        values = dict(domains=self.all_domains(), patterns=patterns, checkpoint=2, reseed=2,
+    def bist(self, patterns, die=0, **fields):
+        values = dict(domains=self.all_domains(die), patterns=patterns, checkpoint=2, reseed=2,
                       **FOUR_SLOTS)
         values.update(fields)
         return Session(**values)
 
-    def rerun_sessions(self, target_patterns=4, interval=0):
+    def rerun_sessions(self, target_patterns=4, interval=0, die=0):
         """A re-run in session 0 of an interval of a BIST session in entry 1."""
         return [Session(mode=regs.MODE_RERUN, diag_session=1, diag_interval=interval),
-                self.bist(target_patterns)]
+                self.bist(target_patterns, die)]
 
-    def with_goldens(self, run, sessions):
+    def die_run(self, run, die):
+        """A copy of a run for one die, with seeds of the die's own width on a bench of two
+        builds."""
+        if self.setups[die] is self.setups[0]:
+            return replace(run)
+        return replace(run, seeds=self.seeds(die))
+
+    def with_goldens(self, run, sessions, die=0):
         """Give a run the goldens of its sessions. Each die needs a Globals of its own,
         because the goldens of one die's sessions are not those of the other's."""
-        run.goldens = self.model.goldens_for(run, sessions, self.cut_model)
+        setup = self.setups[die]
+        run.goldens = setup.model.goldens_for(run, sessions, setup.cut_model)
         return run
 
     def plan(self, die, run, sessions, config, abort=None, overrun=False, prior=None):
@@ -177,14 +240,16 @@ class StreamTest(CheckedTest):
         die's last run, and STICKY is cleared after every check."""
         if prior is None and die in self.last_results:
             prior = RunResult(records=list(self.last_results[die].records))
-        result = stream.stream_run(self.model, run, sessions, self.cut_model, config, abort=abort,
-                                   overrun=overrun, prior=prior)
+        setup = self.setups[die]
+        result = stream.stream_run(setup.model, run, sessions, setup.cut_model, config,
+                                   abort=abort, overrun=overrun, prior=prior)
         return RunPlan(die, run, sessions, config, result)
 
     async def program(self, die, run, sessions):
-        writes = regs.global_writes(run, self.params)
-        for index, session in enumerate(sessions[:self.params["NUM_SESSIONS"]]):
-            writes += regs.session_writes(session, index, self.params)
+        params = self.setups[die].params
+        writes = regs.global_writes(run, params)
+        for index, session in enumerate(sessions[:params["NUM_SESSIONS"]]):
+            writes += regs.session_writes(session, index, params)
         await self.die(die).apb.write_all(writes)
 
     # Stream control
@@ -234,7 +299,7 @@ class StreamTest(CheckedTest):
         for index, config in enumerate(configs):
             if config is not None and config.transmit:
                 monitors[index] = stream.OutPartMonitor(
-                    packet_format, stream.Field.of(config, self.channels))
+                    packet_format, stream.Field.of(config, self.setups[index].channels))
         self.env.bus.start_stream(packet_format, list(monitors.values()))
         await Timer(4 * PERIOD_PS, unit="ps")
         for index, config in enumerate(configs):
@@ -246,7 +311,7 @@ class StreamTest(CheckedTest):
 
     def schedule(self, plan, words, take_edges=None):
         """Put a run's words on the bus on the tester schedule from its START edge."""
-        field = stream.Field.of(plan.config, self.channels)
+        field = stream.Field.of(plan.config, self.setups[plan.die].channels)
         packet_format = self.env.bus.format
         write_edge = self.env.write_edge(plan.die, field, packet_format, plan.start_edge)
         first = self.env.next_packet()
@@ -286,14 +351,15 @@ class StreamTest(CheckedTest):
                 raise AssertionError(f"die {die_index} is still busy after {limit_cycles} cycles")
             await Timer(POLL_CYCLES * PERIOD_PS, unit="ps")
 
-    def run_cycles(self, run, sessions, config):
-        total = config_check.STREAM_ENTRY_UNIT * (self.params["NUM_SESSIONS"] + 1) + 400
+    def run_cycles(self, run, sessions, config, die=0):
+        params = self.setups[die].params
+        total = config_check.STREAM_ENTRY_UNIT * (params["NUM_SESSIONS"] + 1) + 400
         for session in sessions[:run.sessions]:
-            load_timeline = timeline.LoadTimeline.for_session(run, session, self.params)
+            load_timeline = timeline.LoadTimeline.for_session(run, session, params)
             total += (session.patterns + 2) * load_timeline.period + 64 \
                 + stream.LEAD_PACKETS * config.packet_cycles
             if session.mode == regs.MODE_RERUN:
-                total += 8 * (timeline.raw_unload_length(self.params) * max(
+                total += 8 * (timeline.raw_unload_length(params) * max(
                     config.packet_cycles, load_timeline.div) + load_timeline.period) * 16
         return total
 
@@ -308,7 +374,7 @@ class StreamTest(CheckedTest):
         self.expect(error_info == result.error_info, f"{label}: ERROR_INFO {error_info:#x}, "
                     f"expected {result.error_info:#x}")
         records = []
-        for session in range(self.params["NUM_SESSIONS"]):
+        for session in range(self.setups[plan.die].params["NUM_SESSIONS"]):
             expected = result.records[session].words()
             for word in range(8):
                 value = await apb.read(regs.result_address(session, 4 * word))
@@ -320,8 +386,9 @@ class StreamTest(CheckedTest):
         return records
 
     async def refused(self, label, run, sessions, config, packet_cycles, die_index=0,
-                      expected_code=None):
-        """A refused START: no test entry, and irq within the check's bound."""
+                      expected_code=None, configure=True):
+        """A refused START: no test entry, and irq within the check's bound. Unless told
+        to configure, the die's node is left as it is, enabled and in step with config."""
         run = replace(run, irq_en=regs.STICKY_CONFIG_ERROR)
         config.packet_cycles = packet_cycles
         plan = self.plan(die_index, run, sessions, config)
@@ -331,8 +398,9 @@ class StreamTest(CheckedTest):
         if expected_code is not None:
             self.expect(code == expected_code, f"{label}: the model gives code {code}")
         die = self.die(die_index)
-        await self.disable_nodes()
-        await die.apb.write_all(regs.stream_writes(config))
+        if configure:
+            await self.disable_nodes()
+            await die.apb.write_all(regs.stream_writes(config))
         await self.program(die_index, run, sessions)
         await self.start(plan)
         await self.wait_idle(die_index, 1024)
@@ -342,13 +410,15 @@ class StreamTest(CheckedTest):
 
         # The check ends before the test entry edge, and irq follows STICKY one edge later
         rises = die.logs["irq"].bit_rises(0, plan.start_edge)
-        limit = plan.start_edge + config_check.stream_check_cycles(self.params) + 2
+        check_cycles = config_check.stream_check_cycles(self.setups[die_index].params)
+        limit = plan.start_edge + check_cycles + 2
         self.expect(rises and rises[0] <= limit, f"{label}: irq rose at {rises[:1]}, START at "
                     f"{plan.start_edge}, limit {limit}")
         self.progress(f"{label}: code {code} in session {plan.result.error_session}, irq after "
                       f"{rises[0] - plan.start_edge if rises else '-'} cycles")
         await self.check_results(plan, label)
         await die.apb.write(regs.IRQ_EN, 0)
+        return plan
 
     async def check_neighbour(self, plan, label):
         """A finished top-up run on the other die, with every word taken and none sent."""
@@ -399,10 +469,11 @@ class StreamTest(CheckedTest):
         counted from its first pulse. shift_pulses gives the pulses of a load cut short by a
         wait instead."""
         die = self.die(plan.die)
+        params = self.setups[plan.die].params
         session = plan.sessions[session_index]
-        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, self.params)
+        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, params)
         origin = None
-        for domain in range(self.params["NUM_DOMAINS"]):
+        for domain in range(params["NUM_DOMAINS"]):
             observed = self.test_pulses(die, domain, plan.start_edge)
             if shift_pulses is not None:
                 expected = [load_timeline.shift_pulse(t) for t in range(shift_pulses)]
@@ -426,7 +497,8 @@ class StreamTest(CheckedTest):
     def check_run_edges(self, plan, label):
         """The first shift pulse and the exit request at the edges of the stream run timing."""
         die = self.die(plan.die)
-        run_timeline = stream.StreamRunTimeline(plan.run, plan.sessions, self.params, plan.config)
+        run_timeline = stream.StreamRunTimeline(plan.run, plan.sessions,
+                                                self.setups[plan.die].params, plan.config)
         pulses = self.test_pulses(die, 0, plan.start_edge)
         first = plan.start_edge + run_timeline.first_pulses()[0]
         self.expect(pulses[:1] == [first], f"{label}: first shift pulse at edge {pulses[:1]}, "
@@ -441,7 +513,7 @@ class StreamTest(CheckedTest):
         expected = []
         for outcome in plan.result.sessions:
             if outcome.trace is not None and hasattr(outcome.trace, "raw_streams"):
-                expected += stream.raw_words(outcome.trace, self.channels)
+                expected += stream.raw_words(outcome.trace, self.setups[plan.die].channels)
         observed = monitor.words
         self.expect(not monitor.errors, f"{label}: {monitor.errors[:2]}")
         wrong = [index for index, (a, b) in enumerate(zip(observed, expected)) if a != b]
@@ -461,11 +533,12 @@ class StreamTest(CheckedTest):
 
         async def one(plan):
             await self.start(plan)
-            words = stream.topup_words(self.model, plan.run, plan.sessions)
+            words = stream.topup_words(self.setups[plan.die].model, plan.run, plan.sessions)
             if words:
                 edges = None if early else take_edges[plan.die]
                 self.schedule(plan, words, edges)
-            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config))
+            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config,
+                                                           plan.die))
 
         await Combine(*[cocotb.start_soon(one(plan)) for plan in plans])
         self.progress(f"{label}: {len(plans)} runs ended")
@@ -484,7 +557,7 @@ class StreamTest(CheckedTest):
         return per_load * (load + 1) + inside[0], load_timeline
 
     def take_edges(self, plan):
-        return stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
+        return stream.StreamRunTimeline(plan.run, plan.sessions, self.setups[plan.die].params,
                                         plan.config).take_edges()
 
     async def wait_change(self, die, name, after_edge, rising=True, bit=0, limit=20000):
@@ -518,8 +591,10 @@ class StreamTopUpTest(StreamTest):
     accepts, signed against the model with no overrun or stall, and run again in pin mode
     with the same signatures and pulses. Then START refused on each die at every DIV with
     the shortest packet that the rule refuses. With +bdf_topup_edge=1 both dies then run at
-    the longest packets that the rule accepts at each DIV, at the largest INIT and at any."""
+    the longest packets that the rule accepts at each DIV, at the largest INIT and at any.
+    +bdf_topup_long sets the patterns of the long session."""
 
+    PER_DIE = True
     LONG_PATTERNS = 240
     PATTERNS = 32
     EDGE_PATTERNS = 64
@@ -531,24 +606,28 @@ class StreamTopUpTest(StreamTest):
             return
 
         # The long session at the fastest DIV, where the bus has the least to spare
+        long_patterns = int(cocotb.plusargs.get("bdf_topup_long", self.LONG_PATTERNS))
         for div_sel in divs:
-            patterns = self.LONG_PATTERNS if div_sel == divs[0] else self.PATTERNS
+            patterns = long_patterns if div_sel == divs[0] else self.PATTERNS
             await self.both_dies(div_sel, patterns)
         await self.bandwidth_refusals()
         if cocotb.plusargs.get("bdf_topup_edge") == "1":
             await self.accept_edges(divs)
 
-    def layout_passes(self, div_sel, packet_cycles=None, init=0):
-        """Both dies' top-up sessions pass the bandwidth rule at a DIV select, at the packet
+    def layout_passes(self, div_sel, packet_cycles=None, init=0, dies=(0, 1)):
+        """The dies' top-up sessions pass the bandwidth rule at a DIV select, at the packet
         of the top-up layout or a longer one."""
-        configs, layout_cycles = topup_layout(self.channels, self.width)
+        configs, layout_cycles = topup_layout(self.die_channels, self.width)
         run = Globals(sessions=1, div_sel=div_sel, timeout=1)
-        session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(), patterns=1,
-                          init=init, **FOUR_SLOTS)
-        configs = [replace(config, packet_cycles=packet_cycles or layout_cycles)
-                   for config in configs]
-        return all(config_check.bandwidth_ok(run, session, config, self.params)
-                   and config_check.field_fits(config, self.params) for config in configs)
+        for die in dies:
+            params = self.setups[die].params
+            session = Session(mode=regs.MODE_TOPUP, domains=self.all_domains(die), patterns=1,
+                              init=init, **FOUR_SLOTS)
+            config = replace(configs[die], packet_cycles=packet_cycles or layout_cycles)
+            if not (config_check.bandwidth_ok(run, session, config, params)
+                    and config_check.field_fits(config, params)):
+                return False
+        return True
 
     def accepted_divs(self):
         """DIV selects at which both dies' top-up sessions pass the bandwidth rule."""
@@ -556,31 +635,37 @@ class StreamTopUpTest(StreamTest):
 
     async def bandwidth_refusals(self):
         """START of the top-up layout refused with code 24 on each die, at every DIV with
-        the fewest PACKET_CYCLES that the bandwidth rule refuses."""
-        configs, layout_cycles = topup_layout(self.channels, self.width)
+        the fewest PACKET_CYCLES that the bandwidth rule refuses for the die."""
+        configs, layout_cycles = topup_layout(self.die_channels, self.width)
         for div_sel in (0, 1, 2):
             div = regs.DIV_VALUES[div_sel]
-            refused = [cycles for cycles in range(layout_cycles, div + 2)
-                       if not self.layout_passes(div_sel, cycles)]
-            if not refused:
+            refused = [[cycles for cycles in range(layout_cycles, div + 2)
+                        if not self.layout_passes(div_sel, cycles, dies=(die,))]
+                       for die in range(2)]
+            if not any(refused):
                 self.progress(f"DIV {div}: the bandwidth rule refuses no packet up to "
                               f"{div + 1} cycles")
                 continue
-            packet_cycles = refused[0]
-            term = "PACKET_CYCLES above DIV" if packet_cycles > div else "pattern period"
             run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
             for die, config in enumerate(configs):
-                sessions = [self.topup(run, 2)]
+                if not refused[die]:
+                    self.progress(f"DIV {div}: the bandwidth rule refuses no packet up to "
+                                  f"{div + 1} cycles on die {die}")
+                    continue
+                packet_cycles = refused[die][0]
+                term = "PACKET_CYCLES above DIV" if packet_cycles > div else "pattern period"
+                die_run = self.die_run(run, die)
+                sessions = [self.topup(die_run, 2, die=die)]
                 label = f"top-up refused at DIV {div}, {packet_cycles}-cycle packets ({term}), " \
                     f"die {die}"
-                await self.refused(label, run, sessions, replace(config), packet_cycles,
+                await self.refused(label, die_run, sessions, replace(config), packet_cycles,
                                    die_index=die, expected_code=config_check.STREAM_BANDWIDTH)
 
     def accept_edges_at(self, div_sel):
         """Pairs of INIT and PACKET_CYCLES at the bandwidth rule's accept edge for the top-up
         layout at a DIV select: the longest packet at the largest INIT that the rule accepts,
         and the longest packet at any INIT, with the largest INIT that it allows there."""
-        _, layout_cycles = topup_layout(self.channels, self.width)
+        _, layout_cycles = topup_layout(self.die_channels, self.width)
         div = regs.DIV_VALUES[div_sel]
         accepted = [(cycles, init) for init in range(1, config_check.MAX_INIT + 1)
                     for cycles in range(layout_cycles, div + 1)
@@ -596,7 +681,7 @@ class StreamTopUpTest(StreamTest):
     async def accept_edges(self, divs):
         """Both dies at the longest packets that the rule accepts at each DIV, where the
         receive FIFO runs closest to empty. An edge at the packet already run is left out."""
-        _, layout_cycles = topup_layout(self.channels, self.width)
+        _, layout_cycles = topup_layout(self.die_channels, self.width)
         start = time.process_time()
         for div_sel in divs:
             div = regs.DIV_VALUES[div_sel]
@@ -617,7 +702,7 @@ class StreamTopUpTest(StreamTest):
         """Top-up sessions on both dies in the top-up layout, at its own packet or a longer
         one, then again in pin mode."""
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=div_sel, timeout=0xFFFF)
-        configs, layout_cycles = topup_layout(self.channels, self.width)
+        configs, layout_cycles = topup_layout(self.die_channels, self.width)
         packet_cycles = packet_cycles or layout_cycles
         configs = [replace(config, packet_cycles=packet_cycles) for config in configs]
         label = f"top-up of {patterns} patterns at DIV {run.div}"
@@ -625,10 +710,10 @@ class StreamTopUpTest(StreamTest):
             label += f", {packet_cycles}-cycle packets, INIT {init}"
         plans = []
         for die in range(2):
-            die_run = replace(run)
+            die_run = self.die_run(run, die)
             sessions = [self.topup(die_run, patterns, init=init,
-                                   checkpoint=patterns // 4 or 1)]
-            self.with_goldens(die_run, sessions)
+                                   checkpoint=patterns // 4 or 1, die=die)]
+            self.with_goldens(die_run, sessions, die)
             plans.append(self.plan(die, die_run, sessions, configs[die]))
         edges = {plan.die: self.take_edges(plan) for plan in plans}
         await self.enable_stream(configs, packet_cycles)
@@ -657,7 +742,7 @@ class StreamTopUpTest(StreamTest):
         """cut_clk pulses of every domain in test mode, counted from the first."""
         die = self.die(plan.die)
         pulses = [self.test_pulses(die, domain, plan.start_edge)
-                  for domain in range(self.params["NUM_DOMAINS"])]
+                  for domain in range(self.setups[plan.die].params["NUM_DOMAINS"])]
         origin = min((edges[0] for edges in pulses if edges), default=0)
         return [[edge - origin for edge in edges] for edges in pulses]
 
@@ -674,9 +759,10 @@ class StreamTopUpTest(StreamTest):
         async def one(plan):
             die = self.die(plan.die)
             await self.program(plan.die, plan.run, plan.sessions)
-            die.feed(stream.topup_words(self.model, plan.run, plan.sessions))
+            die.feed(stream.topup_words(self.setups[plan.die].model, plan.run, plan.sessions))
             await self.start(plan)
-            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config))
+            await self.wait_idle(plan.die, self.run_cycles(plan.run, plan.sessions, plan.config,
+                                                           plan.die))
             die.stop_feed()
 
         await Combine(*[cocotb.start_soon(one(plan)) for plan in pin_plans])
@@ -692,9 +778,69 @@ class StreamTopUpTest(StreamTest):
             self.expect(records == stream_records, f"{die_label}: result records differ from "
                         f"the stream run's")
             same = [domain for domain, (a, b) in enumerate(zip(pulses, stream_pulses)) if a == b]
-            self.expect(len(same) == self.params["NUM_DOMAINS"], f"{die_label}: only domains "
+            domains = self.setups[plan.die].params["NUM_DOMAINS"]
+            self.expect(len(same) == domains, f"{die_label}: only domains "
                         f"{same} pulse at the stream run's edges")
         self.progress(f"{label}: records and pulses equal to the stream run's")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamRefusedBesideTest(StreamTopUpTest):
+    """START refused by the bandwidth rule on the die with the most channels, on the packet
+    of the top-up layout, while the other die runs a top-up session on the same packets.
+    The refused die's node stays in step with nothing taken, and the other die's run ends as
+    the model gives it."""
+
+    PATTERNS = 24
+
+    async def scenario(self):
+        configs, packet_cycles = topup_layout(self.die_channels, self.width)
+        refused_die = max((0, 1), key=lambda die: self.die_channels[die])
+        other_die = 1 - refused_die
+        refused_divs = [div_sel for div_sel in (0, 1, 2)
+                        if not self.layout_passes(div_sel, dies=(refused_die,))]
+        running_divs = [div_sel for div_sel in (0, 1, 2)
+                        if self.layout_passes(div_sel, dies=(other_die,))]
+        if not self.expect(refused_divs and running_divs, f"{packet_cycles}-cycle packets: "
+                           f"the rule refuses die {refused_die} at DIV select {refused_divs} "
+                           f"and accepts die {other_die} at {running_divs}"):
+            return
+
+        # Plan the other die's run and the refused one
+        run = Globals(sessions=1, seeds=self.seeds(other_die), div_sel=running_divs[0],
+                      timeout=0xFFFF)
+        sessions = [self.topup(run, self.PATTERNS, checkpoint=self.PATTERNS // 4, die=other_die)]
+        self.with_goldens(run, sessions, other_die)
+        other = self.plan(other_die, run, sessions, configs[other_die])
+        refused_run = Globals(sessions=1, seeds=self.seeds(refused_die),
+                              div_sel=refused_divs[0], timeout=0xFFFF)
+        refused_sessions = [self.topup(refused_run, 2, die=refused_die)]
+        label = f"START at DIV {refused_run.div} refused on die {refused_die} beside a top-up " \
+            f"at DIV {run.div} on die {other_die}, {packet_cycles}-cycle packets"
+
+        # Refuse START on one die once the other shifts its first load
+        await self.enable_stream(configs, packet_cycles)
+        running = cocotb.start_soon(self.run_plans([other], label,
+                                                   take_edges={other_die: self.take_edges(other)}))
+        length = self.setups[other_die].params["MAX_CHAIN_LEN"]
+        while other.start_edge is None \
+                or len(self.test_pulses(self.die(other_die), 0, other.start_edge)) < length:
+            await Timer(16 * PERIOD_PS, unit="ps")
+        refused = await self.refused(label, refused_run, refused_sessions,
+                                     replace(configs[refused_die]), packet_cycles,
+                                     die_index=refused_die,
+                                     expected_code=config_check.STREAM_BANDWIDTH,
+                                     configure=False)
+        self.expect(self.die(other_die).logs["cut_test_mode"].value_at(now()),
+                    f"{label}: die {other_die} left test mode before the refusal was checked")
+        await running
+
+        # The refused die took nothing, and the other ran as if alone
+        if refused is not None:
+            await self.check_stream_status(refused, f"{label}, die {refused_die}", rx=0, tx=0)
+        await self.check_neighbour(other, label)
+        self.progress(f"{label}: refused with nothing taken, {self.PATTERNS} patterns beside it "
+                      "as the model gives them")
 
 
 # Diagnostic re-run
@@ -706,12 +852,14 @@ class StreamRerunTest(StreamTest):
     With +bdf_rerun_layout=spanning the parts beside each other cross a bus cycle boundary,
     first inside die 1's in part and then inside die 0's out part."""
 
+    PER_DIE = True
+
     async def scenario(self):
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
         sessions = self.rerun_sessions()
 
         # Re-run alone, die 1 passing the bus through with its node off
-        packet_cycles = -(-(self.channels + 1) // self.width)
+        packet_cycles = -(-(self.die_channels[0] + 1) // self.width)
         plan = self.plan(0, run, sessions, transmit_only(packet_cycles=packet_cycles))
         monitors = await self.enable_stream([plan.config, None], packet_cycles)
         await self.run_plans([plan], "re-run alone", early=True)
@@ -733,16 +881,16 @@ class StreamRerunTest(StreamTest):
             return spanning_layouts(self.channels, self.width)
         if layout != "shared":
             raise AssertionError(f"unknown +bdf_rerun_layout={layout}")
-        return [mixed_layout(self.channels, self.width)]
+        return [mixed_layout(self.die_channels, self.width)]
 
     async def beside_topup(self, run, sessions, configs, packet_cycles):
         """Re-run on die 0 beside top-up on die 1."""
         label = f"re-run at bit {configs[0].offset} beside top-up at bit {configs[1].offset} " \
             f"of {packet_cycles}-cycle packets"
         rerun = self.plan(0, run, sessions, configs[0])
-        topup_run = Globals(sessions=1, seeds=self.seeds(), div_sel=1, timeout=0xFFFF)
-        topup_sessions = [self.topup(topup_run, 16, checkpoint=4)]
-        self.with_goldens(topup_run, topup_sessions)
+        topup_run = Globals(sessions=1, seeds=self.seeds(1), div_sel=1, timeout=0xFFFF)
+        topup_sessions = [self.topup(topup_run, 16, checkpoint=4, die=1)]
+        self.with_goldens(topup_run, topup_sessions, 1)
         topup = self.plan(1, topup_run, topup_sessions, configs[1])
         edges = {1: self.take_edges(topup)}
         monitors = await self.enable_stream(configs, packet_cycles)

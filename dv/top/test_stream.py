@@ -32,11 +32,17 @@ GROUPS = {
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
     "stream_small_tap_memory": ("stream_small", ["StreamTapResetTest", "StreamMemorySessionTest"]),
+    "stream_mixed_topup": ("stream_mixed", ["StreamTopUpTest"]),
+    "stream_mixed_refused": ("stream_mixed", ["StreamRefusedBesideTest"]),
+    "stream_mixed_rerun": ("stream_mixed", ["StreamRerunTest"]),
 }
 
 # Plusargs that a group gives its tests beside the build and group names
 GROUP_PLUSARGS = {
     "stream_small8": ["+bdf_rerun_layout=spanning", "+bdf_topup_edge=1"],
+    # Keep the long session of the mixed bench short, because its small die's pattern period
+    # at DIV 4 is 272 cycles against 40 on the other builds at DIV 2
+    "stream_mixed_topup": ["+bdf_topup_long=64"],
 }
 
 # Compile with one job on each pytest-xdist worker, because the workers already use every
@@ -102,8 +108,9 @@ def simulate(name, capfd):
     build_name, tests = GROUPS[name]
     build = STREAM_BUILDS[build_name]
     label = f"[test_stream] {name}:"
-    sources, includes, _ = build.sources()
-    print(f"{label} {', '.join(tests)} on the {build.name} build", flush=True)
+    sources, includes = build.sources()
+    dies = " and ".join(dict.fromkeys(die.name for die in build.dies))
+    print(f"{label} {', '.join(tests)} on the {dies} build", flush=True)
     start = time.time()
     outcome = "passed"
     hdl_build = f"{STREAM_TOPLEVEL}_{build.name}"

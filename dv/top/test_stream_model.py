@@ -12,7 +12,7 @@ from dv.model.regs import Globals, Session, StreamConfig
 from dv.top.builds import BUILDS, STREAM_BUILDS
 
 # The stream bench runs the small build at 32 lanes, and these cases use its own 8
-SMALL = dict(STREAM_BUILDS["stream_small"].params(), SSN_WIDTH=8)
+SMALL = dict(STREAM_BUILDS["stream_small"].dies[0].params(), SSN_WIDTH=8)
 FOUR_SLOTS = dict(pulse_count=[2] * 8, pulse_start=[2 * (d % 2) for d in range(8)])
 
 
@@ -327,3 +327,27 @@ def test_stream_run_outcome():
     assert len(raw) == trace.raw_streams.shape[0] * unload
     assert all(raw[t] & 1 == trace.raw_streams[0, 0, t] for t in range(unload))
     progress(f"stream error outcome, refused run and {len(raw)} raw words")
+
+
+def test_mixed_build():
+    """The two-build bench keeps the large die's structure, and its shortened chains leave the
+    bandwidth verdicts of the specification for a large and a small die on 8 lanes."""
+    large, small = (build.params() for build in STREAM_BUILDS["stream_mixed"].dies)
+    assert (large["NUM_CHANNELS"], large["NUM_DOMAINS"], large["PRPG_WIDTH"],
+            large["MISR_WIDTH"]) == (16, 8, 64, 64)
+    assert (small["NUM_CHANNELS"], small["NUM_DOMAINS"], small["PRPG_WIDTH"]) == (2, 2, 32)
+    assert large["SSN_WIDTH"] == small["SSN_WIDTH"] == 8
+    parts = large["NUM_CHANNELS"] + 1 + small["NUM_CHANNELS"] + 1
+    packet_cycles = -(-parts // 8)
+    assert packet_cycles == 3
+    offsets = (0, large["NUM_CHANNELS"] + 1)
+    for params, offset in zip((large, small), offsets):
+        config = receive(packet_cycles=packet_cycles, offset=offset)
+        session = Session(mode=regs.MODE_TOPUP, domains=(1 << params["NUM_DOMAINS"]) - 1,
+                          patterns=2, **FOUR_SLOTS)
+        for div_sel, expected in ((0, 24), (1, 0), (2, 0)):
+            run = Globals(sessions=1, div_sel=div_sel, timeout=1)
+            code, _ = config_check.check(run, [session], params, stream=config)
+            assert code == expected, f"DIV {run.div}, {params['NUM_CHANNELS']} channels: code {code}"
+    progress(f"large and small dies on {packet_cycles}-cycle packets: DIV 2 refused, 4 and 8 "
+             "accepted")
