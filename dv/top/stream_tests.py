@@ -2249,7 +2249,7 @@ class StreamMemorySessionTest(StreamTest):
 
     def build_phase(self):
         super().build_phase()
-        self.memories = self.build.memories
+        self.memories = self.one_build("the memories").build.memories
         self.ports = DieMemoryPorts(self.memories, 0)
         collars = [Collar(CollarConfig(m.addr_width, m.data_width, m.col_mux, m.read_latency,
                                        m.spare_rows, m.spare_cols)) for m in self.memories]
