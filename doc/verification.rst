@@ -228,7 +228,10 @@ Streaming scan tests
 The streaming tests run on ``bdf_tb_stream``, which chains two instances of
 ``bdf_tb_top`` on one bus, each with its own block, sweep CUT and memory collar. Die 0
 takes ``ssn_data_in`` from the tester and die 1 takes die 0's ``ssn_data_out``, and the
-tester captures die 1's output. Each die has its own ``clk``, APB port, ``rst_n``,
+tester captures die 1's output. Each die takes its own parameter set (``D0_`` and ``D1_``
+parameters, with die 1 defaulting to die 0's), so one bench can place two builds side
+by side, and only ``SSN_WIDTH`` is shared. The environment keeps a model and a CUT model
+per die. Each die has its own ``clk``, APB port, ``rst_n``,
 ``rst_ack`` responder and JTAG pins. ``dv/top/stream_env.py`` drives ``ssn_clk`` and the
 two ``clk`` inputs at 15.625 ns, each ``clk`` with a phase of its own (3.9 ns and 11.3 ns
 after ``ssn_clk``) and a jitter of up to 250 ps on every edge that does not accumulate.
@@ -276,7 +279,7 @@ same pulses, counted from the first, as in the stream run.
      - Builds
      - Checks
    * - ``StreamTopUpTest``
-     - ``stream_small``, ``stream_small8``
+     - ``stream_small``, ``stream_small8``, ``stream_mixed``
      - top-up sessions on both dies at once at every ``DIV`` that the bandwidth rule
        accepts for their shared packet, 240 patterns at ``DIV`` 2 and 32 at ``DIV`` 4 and
        8, no overrun and no wait, each run again in pin mode with equal records and
@@ -285,12 +288,23 @@ same pulses, counted from the first, as in the stream run.
        packet that the rule accepts, with the same checks: at ``INIT`` 16 (2 cycles at
        ``DIV`` 4 and 4 at ``DIV`` 8, while at ``DIV`` 2 it is the 1-cycle packet already
        run) and at any ``INIT`` (2, 3 and 7 cycles at ``DIV`` 2, 4 and 8, at ``INIT`` 1, 5
-       and 1)
+       and 1). On ``stream_mixed`` the shared packet has 3 cycles, so both dies run 64
+       patterns at ``DIV`` 4 and 32 at ``DIV`` 8, and each die is refused at ``DIV`` 2, 4
+       and 8 with 3, 4 and 7 cycles
+   * - ``StreamRefusedBesideTest``
+     - ``stream_mixed``
+     - START of a top-up session at ``DIV`` 2 refused on the large die with code 24 and
+       no test entry, on the 3-cycle packet, once the small die has shifted its first load
+       of a 24-pattern top-up session at ``DIV`` 4 beside it. The large die's node stays in
+       step with nothing taken, and the small die's pulses, run edges, records and word
+       count are those of the model
    * - ``StreamRerunTest``
-     - ``stream_small``, ``stream_small8``
+     - ``stream_small``, ``stream_small8``, ``stream_mixed``
      - a re-run on die 0 with die 1's node off, then beside a top-up session on die 1 in
        the same packet, every raw word. At 8 lanes the packet has 2 cycles, and the bus
-       cycle boundary falls once inside die 1's in part and once inside die 0's out part
+       cycle boundary falls once inside die 1's in part and once inside die 0's out part.
+       On ``stream_mixed`` the re-run is on the large die at ``DIV`` 4, whose 17-bit out
+       part spans all 3 cycles of the packet
    * - ``StreamInitAbortTest``
      - ``stream_small``
      - ABORT and timeout in an INIT wait on a capture slot, each pending inside the window
@@ -385,10 +399,15 @@ same pulses, counted from the first, as in the stream run.
 The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
 and its bus at 32 lanes, ``stream_small8`` the same with the 8 lanes that the small build
 ships with, and ``stream_narrow`` has 4 chains of 4 cells on 2 channels and one lane, so
-the two ends of the ``SSN_WIDTH`` range are simulated. Each has one memory per die. The
-large build is not simulated here. With 32 lanes two in parts of the small build always
-share one bus cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run there at
-``PACKET_CYCLES`` 1, and the other tests run at 32 lanes only.
+the two ends of the ``SSN_WIDTH`` range are simulated. ``stream_mixed`` places a die of
+the large build (16 channels, 8 domains, 64-bit PRPG and MISR, 64 chains of 16 cells)
+ahead of a die of the small build with 64-cell chains, both at 8 lanes, as a package
+would have them. The small die's chains must be at least 38 cells long, or the bandwidth
+rule refuses its top-up sessions at ``DIV`` 4 on the 3-cycle packet that the two in
+parts need. Each build has one memory per die. With 32 lanes two in parts of the small
+build always share one bus cycle, so ``StreamTopUpTest`` and ``StreamRerunTest`` run
+there at ``PACKET_CYCLES`` 1, and the other tests run at 32 lanes only. The other tests
+take every size from one build and refuse to run on ``stream_mixed``.
 ``dv/units/ssn_node`` covers the node at every width.
 
 Each group of ``dv/top/test_stream.py`` runs its tests in one simulation, which goes on
@@ -405,7 +424,9 @@ the bandwidth statements of the specification for a large and a small die on 8 l
 because its in part does not fit), hand-worked cases at the edge of the bandwidth rule,
 the stream run edges of top-up, BIST and re-run sessions against the pattern timeline,
 the schedule margins over two top-up sessions with a BIST session between them at every
-``DIV``, a word held back in the tester schedule, and the outcome of a stream error.
+``DIV``, a word held back in the tester schedule, the outcome of a stream error, and the
+sizes of ``stream_mixed`` with its verdicts on the 3-cycle packet (``DIV`` 2 refused on
+both dies, 4 and 8 accepted).
 
 Memory BIST tests
 -----------------
