@@ -503,9 +503,9 @@ average about 8). Their run times below add up to 431 s of row time in
      - ``test_domain[small_runs-DomainRunTest]``
      - 57 s
 
-Seventeen rows that a group of ``dv/top`` used to kill are now killed by a unit bench,
+Nineteen rows that a group of ``dv/top`` used to kill are now killed by a unit bench,
 because each top-level row builds the whole block with its CUT. The rows of the register
-file (M03, M13, M16, M19, M20, M24, M25, M26, M29 and M37) run against
+file (M03, M13, M16, M19, M20, M24, M25, M26, M29, M37, M49 and M50) run against
 ``dv/units/regfile``, the rows of the compactor and the MISR (M05, M22, M23, M27 and M28)
 against the ``c100_m16`` build of ``dv/units/compactor``, and the node rows M42 and M43
 against the ``w8_c2`` build of ``dv/units/ssn_node``. The FIFO rows M44, M46 and M47 keep
@@ -608,9 +608,20 @@ on the original design.
      - 67 s
      - ``test_bdf_ssn_node[w8_c2-node_sync]``
      - 15 s
+   * - M49
+     - ``test_stream[stream_small_config-StreamConfigTest]``
+     - 53 s
+     - ``test_bdf_regfile[small]``
+     - 17 s
+   * - M50
+     - ``test_stream[stream_small_config-StreamConfigTest]``
+     - 59 s
+     - ``test_bdf_regfile[small]``
+     - 17 s
 
-Together the seventeen rows took 2,058 s of row time against their former tests and
-328 s against the new ones.
+Together the first seventeen rows took 2,058 s of row time against their former tests
+and 328 s against the new ones. M49 and M50 moved afterwards and were run two at a time
+(``run.py --ids M49 M50 -j 2``).
 
 Before their status changed, the survivors were run with ``run.py`` against the whole of
 ``dv/top`` (every group of ``test_top.py`` and the TAP tests) and against the group that
