@@ -436,9 +436,9 @@ Every row has a result. 34 rows are killed by their tests, four are proved equiv
 ``make mutants`` (M01, M11, M21 and M30), and M09 and M17 are equivalent by argument only
 and waived. M14 survived every test until the diagnosis checker was added, and is now killed
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
-a new test or a proof. Of the streaming draw (M41 to M50), six rows are killed by the
+a new test or a proof. Of the streaming draw (M41 to M50), four rows are killed by the
 two-die stream groups of ``dv/top/test_stream.py``, M42 and M43 by the stream node bench,
-and M45 and M48 are proved equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
+M49 and M50 by the register file bench, and M45 and M48 are proved equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
 are killed and M51, M56 and M58 are proved equivalent. The chosen row C01 is killed by
 the bound assertion that it was chosen for.
 
