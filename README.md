@@ -287,7 +287,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Run-of-one-domain ports before placement, large / small build, worst setup (slow) / hold (fast) slack: `cut_iso` (single cycle, 9.6 ns output delay), `cut_domain_test`, `rst_domains` | no negative slack | `cut_iso` +5.77 / +0.11 ns and +5.79 / +0.10 ns, `cut_domain_test` +10.80 / +12.34 ns and +10.86 / +12.23 ns, `rst_domains` +10.51 / +0.14 ns and +10.41 / +0.22 ns | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make regress` (`LargeRepairTest`) |
 | Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
-| Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 34 of 34 pass | `make test` (`dv/top/test_stream.py`) |
+| Streamed top-up sessions on a large-build die (16 channels, 8 domains, 64-bit PRPG and MISR, 64 chains of 16 cells) and a small-build die (64-cell chains) sharing 8 lanes in 3-cycle packets: 64 patterns at `DIV` 4 and 32 at `DIV` 8 on both dies at once, START refused on each die at `DIV` 2, 4 and 8 with 3, 4 and 7 cycles, START at `DIV` 2 refused on the large die while the small die runs a top-up, and a re-run with raw unload on the large die beside a top-up on the small die | records, pulses and pattern period equal to pin mode and the model, a refused START gives code 24 and no test entry with the other die's run unchanged, every raw word as the model gives it | met | `make test` (groups `stream_mixed_topup`, `stream_mixed_refused` and `stream_mixed_rerun`) |
+| Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 40 of 40 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
 | Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in 12 groups of `dv/top/test_domain.py` | `make test` (`dv/top/test_domain.py`) |
@@ -300,8 +301,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Collar at its largest configuration (16 address bits, 128 data bits, `COL_MUX` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement | no negative slack | +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells | `make synth-collar` |
 | Collar at 80 data bits (every other size at its maximum) routed whole, every net routed, router DRC and antenna violations | 0 | 28,130 cells on a 1,089 x 1,089 um die, 28,128 signal nets routed and none unrouted, 0 router and 0 antenna violations, 88 min on four threads | `make pnr-collar` |
 | Collar at 80 data bits, worst setup (slow) / hold (fast) slack after routing with the memory clock 2.0 ns late or early on its bus and chain ports, every port's minimum and maximum delay checked | no negative slack | +0.05 ns / +0.19 ns, 459 ports checked | `make pnr-collar` |
-| Control outputs known after reset from X, synthesized small netlist with memory BIST in Icarus | all 14 | all 14 (13 were X before reset) | `make gate` |
-| Top-level smoke test on the synthesized small netlist with memory BIST, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
+| Control outputs known after reset from X, synthesized small netlist of this RTL in Icarus, with `clk`, `tck` and `ssn_clk` running through reset | every control output | all 18, `cut_iso`, `cut_domain_test`, `rst_domains` and `ssn_data_out` among them (16 were X before reset), for 256 cycles after reset | `make gate` |
+| Top-level smoke test on the synthesized small netlist of this RTL, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations | 0 | 51,457 cells on a 1,725 x 1,725 um die, 51,064 signal nets routed and none unrouted, 0 router and 0 antenna violations, 107 min on six threads | `make pnr` |
 | Small build after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked | no negative slack | +1.17 ns / +0.19 ns, 254 ports checked, stream crossings at least +14.28 ns against their maximum delay, `cut_iso` +4.13 / +0.86 ns | `make pnr` |
 | Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
@@ -414,9 +415,14 @@ limit and the APB reset rule were added, which add a few gates.
 - Stream mode is simulated on two-die benches of the small build at 32 lanes and at its
   shipped 8 lanes, and of a narrow configuration at one lane. At 8 lanes only the top-up
   and re-run tests run (group `stream_small8`). The other stream tests run at 32 lanes,
-  and the field and long-packet tests also at one lane. The large build in stream mode is
-  not simulated at the top level (the sequencer bench checks its configuration codes). A
-  top-up run on die 0 that is configured and started through the TAP is aborted by
+  and the field and long-packet tests also at one lane. The large build runs in stream
+  mode at the top level only at reduced sizes (64 chains of 16 cells), beside a
+  small-build die with 64-cell chains on 8 lanes (groups `stream_mixed_topup`,
+  `stream_mixed_refused` and `stream_mixed_rerun`). Only the top-up, refusal and re-run
+  tests run there, the refusal beside a running die is tried at one point of the other
+  die's run (after its first load), and the large die's re-run compares 136 raw words at
+  `DIV` 4 with no planted fault. The full 512 chains of 1,024 cells are not simulated in
+  stream mode. A top-up run on die 0 that is configured and started through the TAP is aborted by
   `trst_n` in a load wait and by five TMS-high cycles in an INIT wait on a capture slot,
   and a memory test session with a stuck cell runs on die 0 with its node enabled, each
   beside a top-up run on die 1 (`StreamTapResetTest`, `StreamMemorySessionTest`). A TAP
@@ -432,8 +438,7 @@ limit and the APB reset rule were added, which add a few gates.
   its detailed router reached 0 violations, with its antenna repair rounds still running
   when it was stopped for time after about 3 hours 45 minutes. The reduced large build
   before memory BIST did route whole (39,559 cells and the macro on a 1,443 x 1,443 um die,
-  setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro inputs). The
-  synthesized small netlist of this RTL has not been simulated (`make gate`).
+  setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro inputs).
 - Runs of one domain are tested at the top level on the reference CUT (domains 0, 1 and
   2), the small build, a one-domain sweep build and an eight-domain sweep build of 16
   chains with unequal `DOMAIN_CHAIN_LEN` (`dv/top/test_domain.py`). The large build itself
