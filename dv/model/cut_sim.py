@@ -373,7 +373,7 @@ class CutSim:
             elif base == "func_rst_n":
                 inputs[name] = X if domain is None else ONE
             elif base == "se":
-                inputs[name] = se
+                inputs[name] = se if domain is None or bit == domain else ZERO
             elif base == "tp_ctrl_en":
                 inputs[name] = (int(tp_ctrl_en) >> bit) & 1
             elif base == "tp_obs_en":
@@ -729,7 +729,7 @@ class FaultSim:
 
     def run(self, load_states, pulse_schedule, masks=None, tp_ctrl_en=0, tp_obs_en=0,
             sample=None, seed=1, screen=256, batch=1024, log=None, faults=None,
-            engine="kernel"):
+            engine="kernel", domain=None):
         """Fault-simulate load_states under pulse_schedule.
 
         masks is None to observe every known cell, or a [patterns, cells]
@@ -739,7 +739,10 @@ class FaultSim:
         capture reveals is still counted when one shift cycle shows it,
         because the chain test and every unload exercise the scan path.
         engine is "kernel" for the compiled kernel or "python" for the numpy
-        cone loop, which give the same result. Returns a report dict.
+        cone loop, which give the same result. domain names the domain of a run
+        of one domain: the ports are set as for CutSim.capture with that domain,
+        and the shift cycle moves and shows only its cells, so pass masks that
+        observe only its cells too. Returns a report dict.
         """
         if engine not in ("kernel", "python"):
             raise ValueError(f"unknown fault simulation engine {engine}")
@@ -762,7 +765,7 @@ class FaultSim:
         detected = np.zeros(len(fault_site), dtype=bool)
         flop_domain = cut.cell_domain[cut.flop_cell]
         slots = [np.isin(flop_domain, _slot_domains(slot)) for slot in pulse_schedule]
-        inputs = cut._port_inputs(ZERO, tp_ctrl_en, tp_obs_en, None)
+        inputs = cut._port_inputs(ZERO, tp_ctrl_en, tp_obs_en, None, domain)
 
         bounds = [(0, min(screen, patterns))]
         bounds += [(b, min(patterns, b + batch)) for b in range(bounds[0][1], patterns, batch)]
@@ -800,7 +803,7 @@ class FaultSim:
         by_shift = np.zeros(len(fault_site), dtype=bool)
         count = min(screen, patterns)
         nbytes = -(-count // 8)
-        shift_inputs = cut._port_inputs(ONE, tp_ctrl_en, tp_obs_en, None)
+        shift_inputs = cut._port_inputs(ONE, tp_ctrl_en, tp_obs_en, None, domain)
         for chain in range(cut.num_chains):
             shift_inputs[f"si[{chain}]"] = rng.integers(0, 2, size=count).astype(bool)
         shift_pi = self._input_planes(shift_inputs, nbytes)
@@ -808,12 +811,16 @@ class FaultSim:
                              nbytes)
         frame = self.good_frame(state, shift_pi)
         todo = np.flatnonzero(~detected & (fault_kind < 2))
+        shifting = np.ones(len(self.flop_d), dtype=bool)
+        if domain is not None:
+            shifting = flop_domain == domain
         if engine == "kernel":
-            every = np.ones(len(self.flop_d), dtype=bool)
-            seen = np.packbits(np.ones((len(self.flop_d), count), dtype=bool), axis=-1,
+            following = state.copy()
+            following[shifting] = frame[self.flop_d][shifting]
+            seen = np.packbits(np.repeat(shifting[:, np.newaxis], count, axis=1), axis=-1,
                                bitorder="little")
-            self._run_kernel(fault_site, fault_kind, todo, [frame], [state, frame[self.flop_d]],
-                             [every], seen, by_shift)
+            self._run_kernel(fault_site, fault_kind, todo, [frame], [state, following],
+                             [shifting], seen, by_shift)
         else:
             work = frame.copy()
             good_d = frame[self.flop_d]
@@ -823,7 +830,8 @@ class FaultSim:
                 d_planes, _ = self.faulty_frame(frame, work, fault_site[fault], model,
                                                 np.full(nbytes, 0xFF, np.uint8), empty, empty)
                 both_known = ~(d_planes[:, 0] ^ d_planes[:, 1]) & ~(good_d[:, 0] ^ good_d[:, 1])
-                by_shift[fault] = bool(np.any((d_planes[:, 1] ^ good_d[:, 1]) & both_known))
+                differ = (d_planes[:, 1] ^ good_d[:, 1]) & both_known
+                by_shift[fault] = bool(np.any(differ[shifting]))
 
         stuck = fault_kind < 2
         total_stuck = int(stuck.sum())

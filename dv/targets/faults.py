@@ -9,7 +9,7 @@ from concurrent.futures import ProcessPoolExecutor, as_completed
 
 import numpy as np
 
-from dv.model import cut_sim, timeline
+from dv.model import config_check, cut_sim, timeline
 from dv.targets import reference as ref
 from dv.targets import topup, topup_rtl
 
@@ -39,17 +39,17 @@ def _simulate_chunk(name, sites):
     fault_kind = np.tile(np.arange(4), len(sites))
     detected = np.zeros(len(fault_site), dtype=bool)
     by_shift = 0
-    for loads, slots, masks, tp_ctrl, tp_obs in _shared["configurations"][name]:
+    for loads, slots, masks, tp_ctrl, tp_obs, domain in _shared["configurations"][name]:
         todo = np.flatnonzero(~detected)
         report = fault_sim.run(loads, slots, masks, tp_ctrl, tp_obs, seed=SAMPLE_SEED,
-                               faults=(fault_site[todo], fault_kind[todo]))
+                               faults=(fault_site[todo], fault_kind[todo]), domain=domain)
         detected[todo[report["detected"]]] = True
         by_shift += report["stuck_at_by_shift"]
     return fault_site, fault_kind, detected, by_shift
 
 
 def configuration_sessions(reference, name, points, patterns, dynamic):
-    """(loads, slots, masks, tp_ctrl, tp_obs) of every session of a program or plan."""
+    """(loads, slots, masks, tp_ctrl, tp_obs, None) of every session of a program or plan."""
     if name in ref.PLANS:
         entries = ref.PLANS[name]["sessions"]
     else:
@@ -67,7 +67,7 @@ def configuration_sessions(reference, name, points, patterns, dynamic):
         seed_base += -(-count // RESEED)
         loads = reference.pattern_loads(s)
         sessions.append((loads, timeline.capture_slots(s), np.broadcast_to(observed, loads.shape),
-                         s.tp_ctrl, s.tp_obs))
+                         s.tp_ctrl, s.tp_obs, None))
     if seed_base > len(ref.SEED_TABLE):
         raise ValueError(f"{name} needs {seed_base} seeds, the table holds {len(ref.SEED_TABLE)}")
     return sessions, 1.0 - observed.mean()
@@ -103,6 +103,198 @@ def coverage(fault_site, fault_kind, detected, population):
     stuck = found[:, :2].mean(axis=1)
     transition = found[:, 2:].mean(axis=1)
     return estimate(stuck, population), estimate(transition, population)
+
+
+def domain_faults(fault_sim, domain):
+    """Fault sites of one domain's logic and of its isolated inputs.
+
+    Every site in the fan-in cone of the domain's cells is sorted by the sources of its
+    own fan-in. A site that one of the domain's cells reaches is the domain's logic, and
+    so is a site driven by ports other than iso alone. A site reached by other domains'
+    cells and by iso but by none of the domain's cells is an isolated input: an
+    isolation cell, or logic that only isolation cells drive. The rest, other domains'
+    logic and the decode of iso, belongs to no figure of the domain.
+    """
+    ops = fault_sim.ops
+    pins = ops[:, 2:6]
+    used = pins != fault_sim.zero
+    flop_domain = fault_sim.cut.cell_domain[fault_sim.cut.flop_cell]
+
+    # Mark the sources of every line: own cells, other cells, iso ports, other ports
+    own = np.zeros(fault_sim.num_locs, dtype=bool)
+    other = np.zeros(fault_sim.num_locs, dtype=bool)
+    iso = np.zeros(fault_sim.num_locs, dtype=bool)
+    port = np.zeros(fault_sim.num_locs, dtype=bool)
+    own[fault_sim.flop_q[flop_domain == domain]] = True
+    other[fault_sim.flop_q[flop_domain != domain]] = True
+    for row, name in enumerate(fault_sim.pi_names):
+        if name.partition("[")[0] == "iso":
+            iso[fault_sim.pi_locs[row]] = True
+        else:
+            port[fault_sim.pi_locs[row]] = True
+    for start, stop in fault_sim.level_bounds:
+        inputs, use = pins[start:stop], used[start:stop]
+        outputs = ops[start:stop, 1]
+        for marks in (own, other, iso, port):
+            marks[outputs] = (marks[inputs] & use).any(axis=1)
+
+    # Trace the cone back from the domain's cells
+    needed = np.zeros(fault_sim.num_locs, dtype=bool)
+    needed[fault_sim.flop_d[flop_domain == domain]] = True
+    for start, stop in reversed(fault_sim.level_bounds):
+        index = np.arange(start, stop)
+        grow = index[needed[ops[index, 1]]]
+        needed[pins[grow][used[grow]]] = True
+    reached = fault_sim.sites[needed[fault_sim.sites]]
+    logic = own[reached] | (~other[reached] & ~iso[reached])
+    isolated = ~own[reached] & other[reached] & iso[reached]
+    return reached[logic], reached[isolated]
+
+
+def site_coverage(result, sites, population=None):
+    """Stuck-at and transition estimates over the faults of the given sites."""
+    pick = np.isin(result[0], sites)
+    population = len(sites) if population is None else population
+    return coverage(result[0][pick], result[1][pick], result[2][pick], population)
+
+
+def domain_configuration(reference, domain, patterns):
+    """The one session of a run of domain: loads, masks and settings, checked by the model."""
+    view = reference.model.domain_view(domain)
+    mask_seed, xslices, observed = reference.dynamic_mask(domain=domain)
+    s = reference.domain_session(domain, patterns, RESEED, mask_seed=mask_seed, xslices=xslices)
+    run = reference.globals(domain=domain)
+    run.static_mask = 0
+    code, _ = config_check.check(run, [s], reference.params)
+    if code:
+        raise RuntimeError(f"the model refuses the run of domain {domain} with code {code}")
+    slices, _ = view.load_slices(run, s)
+    loads = view.loaded_states(slices)[:patterns]
+    own = ~view.outside_cells
+    if (loads[:, own] == cut_sim.X).any() or (loads[:, ~own] != cut_sim.X).any():
+        raise RuntimeError(f"loads of the run of domain {domain} do not hold X exactly outside it")
+    session = (loads, timeline.capture_slots(s), np.broadcast_to(observed, loads.shape),
+               s.tp_ctrl, s.tp_obs, domain)
+    return dict(session=session, length=view.length, cells=int(own.sum()),
+                masked=1.0 - observed[own].mean(), tp_ctrl=s.tp_ctrl, tp_obs=s.tp_obs,
+                mask_seed=mask_seed, xslices=xslices, slots=timeline.capture_slots(s))
+
+
+def measure_domains(sample=None, workers=2, domains=None, patterns=PATTERNS):
+    """Coverage of each domain's faults in a run of that domain."""
+    started = time.time()
+    reference = ref.Reference(batch=256, tag="faults")
+    if domains is None:
+        domains = [d for d in range(8) if (ref.LOADED_DOMAINS >> d) & 1]
+    fault_sim = reference.cut.sim.fault_sim()
+    population = len(fault_sim.sites)
+
+    # Build every domain's loads and fault list before the workers fork
+    prepared, settings, lists = {}, {}, {}
+    for domain in domains:
+        settings[domain] = domain_configuration(reference, domain, patterns)
+        prepared[("domain", domain)] = [settings[domain]["session"]]
+        logic, isolated = domain_faults(fault_sim, domain)
+        lists[domain] = (logic, isolated, site_sample(logic, sample))
+        log(f"domain {domain}: {settings[domain]['cells']} cells, L_D "
+            f"{settings[domain]['length']}, {len(logic)} logic and {len(isolated)} isolated "
+            f"sites, {settings[domain]['masked']:.2%} of its cells masked")
+    _shared.update(fault_sim=fault_sim, configurations=prepared)
+
+    results = []
+    context = multiprocessing.get_context("fork")
+    with ProcessPoolExecutor(max_workers=workers, mp_context=context) as pool:
+        for domain in domains:
+            begun = time.time()
+            logic, isolated, simulated = lists[domain]
+            sites = np.concatenate([simulated, isolated])
+            log(f"domain {domain}: simulating {len(sites)} sites ({4 * len(sites)} faults)")
+
+            # Split each domain's sites over the workers
+            futures = [pool.submit(_simulate_chunk, ("domain", domain), sites[i::workers])
+                       for i in range(workers) if len(sites[i::workers])]
+            parts = []
+            for done, future in enumerate(as_completed(futures), start=1):
+                parts.append(future.result())
+                log(f"domain {domain}: {done} of {len(futures)} chunks, "
+                    f"{time.time() - begun:.0f} s")
+            merged = tuple(np.concatenate([part[k] for part in parts]) for k in range(3))
+            (stuck, stuck_margin), (transition, transition_margin) = site_coverage(
+                merged, simulated, len(logic))
+            (iso_stuck, _), (iso_transition, _) = site_coverage(merged, isolated)
+            shift_only = int(sum(part[3] for part in parts))
+            result = dict(settings[domain], domain=domain, stuck_at=stuck,
+                          stuck_at_margin=stuck_margin, transition=transition,
+                          transition_margin=transition_margin, logic_sites=len(logic),
+                          simulated=len(simulated), isolated_sites=len(isolated),
+                          isolated_stuck_at=iso_stuck, isolated_transition=iso_transition,
+                          shift_only=shift_only, seconds=time.time() - begun, logic=logic,
+                          faults=merged)
+            del result["session"]
+            log(f"domain {domain}: stuck-at {stuck:.2%} +- {stuck_margin:.2%}, transition "
+                f"{transition:.2%} +- {transition_margin:.2%}, isolated inputs stuck-at "
+                f"{iso_stuck:.2%}, {result['seconds']:.0f} s")
+            results.append(result)
+    return dict(results=results, patterns=patterns, reseed=RESEED, workers=workers,
+                population=population, sample=sample, seconds=time.time() - started)
+
+
+def whole_chip_figures(measurement, logic):
+    """Coverage of a domain's logic faults in the saved whole-chip headline run, if any."""
+    result = headline(measurement) if measurement else None
+    if result is None or result["sites"] < result["population"]:
+        return None
+    return site_coverage((result["fault_site"], result["fault_kind"], result["detected"]), logic)
+
+
+def domains_report(m, whole_chip=None):
+    seeds = " ".join(f"{seed:08x}" for seed in ref.SEED_TABLE)
+    if m["sample"] is None:
+        sampling = "every site of each domain's logic, no margin"
+    else:
+        sampling = (f"up to {m['sample']} sites of each domain's logic drawn at random (seed "
+                    f"{SAMPLE_SEED}), 95% margins with the finite population correction")
+    lines = [
+        "Reference CUT fault coverage in a run of one domain",
+        "",
+        f"Patterns        {m['patterns']} BIST loads of the model's run of the domain, fill off, "
+        f"L_D shift periods each",
+        f"Seed table      {seeds}, reseed every {m['reseed']} patterns",
+        f"Capture         the domain's pulses of {ref.HEADLINE_PROGRAM}, its own test points "
+        "only, iso and domain_test of the domain high, other domains' cells at X",
+        "Masking         other domains' chains, and the domain's X cells by a BIST mask seed",
+        "Fault list      sites in the fan-in cone of the domain's cells that one of its cells "
+        "or a port other than iso reaches",
+        f"Sampling        {sampling}",
+        "Isolated        sites that only other domains' cells through isolation cells reach, "
+        "counted apart",
+        f"Workers         {m['workers']}, {m['population']} fault sites in the netlist",
+        "",
+        f"{'Domain':<7} {'Cells':>6} {'L_D':>4} {'tp_ctrl':>7} {'tp_obs':>7} {'Sites':>7} "
+        f"{'Stuck-at':<17} {'Transition':<17} {'Masked':>7} {'Shift only':>10} {'Time':>7}",
+    ]
+    for r in m["results"]:
+        lines.append(
+            f"{r['domain']:<7} {r['cells']:>6} {r['length']:>4} {r['tp_ctrl']:>#7x} "
+            f"{r['tp_obs']:>#7x} {r['logic_sites']:>7} "
+            f"{r['stuck_at']:7.2%} +- {r['stuck_at_margin']:5.2%} "
+            f"{r['transition']:7.2%} +- {r['transition_margin']:5.2%} "
+            f"{r['masked']:6.2%} {r['shift_only']:>10} {r['seconds']:5.0f} s")
+    lines += ["", f"{'Domain':<7} {'Isolated sites':>15} {'Stuck-at':>9} {'Transition':>11}"]
+    for r in m["results"]:
+        lines.append(f"{r['domain']:<7} {r['isolated_sites']:>15} "
+                     f"{r['isolated_stuck_at']:9.2%} {r['isolated_transition']:11.2%}")
+    lines += ["", "Same faults in the whole-chip headline run"]
+    for r in m["results"]:
+        figures = whole_chip_figures(whole_chip, r["logic"])
+        if figures is None:
+            lines.append(f"  domain {r['domain']}: not shown, no full whole-chip run saved")
+        else:
+            (stuck, _), (transition, _) = figures
+            lines.append(f"  domain {r['domain']}: stuck-at {stuck:.2%}, transition "
+                         f"{transition:.2%}")
+    lines.append(f"Run time        {m['seconds']:.0f} s")
+    return "\n".join(lines) + "\n"
 
 
 def measure(sample=FULL_SAMPLE, workers=None, configurations=None, patterns=PATTERNS):
@@ -322,7 +514,26 @@ def main(argv=None):
                         help="skip the RTL run of a sample of the top-up patterns")
     parser.add_argument("--reuse", action="store_true",
                         help="read the BIST results of the last run instead of simulating")
+    parser.add_argument("--domains", type=int, nargs="*",
+                        help="measure each given domain, every domain with cells if none is "
+                             "given, in a run of that domain instead of the whole-chip run")
     args = parser.parse_args(argv)
+    saved = cut_sim.build_dir() / "targets" / "bist_faults.pickle"
+
+    # Run of one domain: no targets, so only a failure to run fails the target
+    if args.domains is not None:
+        measurement = measure_domains(args.sample or None, args.workers, args.domains or None)
+        whole_chip = None
+        if saved.exists():
+            with open(saved, "rb") as handle:
+                whole_chip = pickle.load(handle)
+        text = domains_report(measurement, whole_chip)
+        print(text, end="", flush=True)
+        path = output_path().with_name("faults_domains.txt")
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(text)
+        log(f"written to {path}")
+        return 0
 
     configurations = [(ref.HEADLINE_CONFIGURATION, ref.HEADLINE_TEST_POINTS)]
     if args.steps:
@@ -334,7 +545,6 @@ def main(argv=None):
     if args.programs:
         configurations = None
     measurement = None
-    saved = cut_sim.build_dir() / "targets" / "bist_faults.pickle"
     if args.reuse and saved.exists():
         with open(saved, "rb") as handle:
             measurement = pickle.load(handle)

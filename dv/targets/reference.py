@@ -101,8 +101,27 @@ class Reference:
         self.masked_chains = self.cut.x_chains()
         log(tag, f"reference CUT loaded, {self.model.num_cells} cells in {time.time() - started:.0f} s")
 
-    def globals(self, sessions=1):
-        return Globals(sessions=sessions, seeds=list(SEED_TABLE), static_mask=self.static_mask)
+    def globals(self, sessions=1, domain=None):
+        """Run settings of a whole-chip run, or of a run of one domain when domain is given."""
+        scope = {} if domain is None else dict(scope=1, domain=domain)
+        return Globals(sessions=sessions, seeds=list(SEED_TABLE), static_mask=self.static_mask,
+                       **scope)
+
+    def own_points(self, domain, test_points=HEADLINE_TEST_POINTS):
+        """Control and observe point enables of one domain out of a test point setting."""
+        tp_ctrl, tp_obs = TEST_POINTS[test_points]
+        ctrl = sum(1 << i for i, d in enumerate(self.params["TP_CTRL_DOMAIN"]) if d == domain)
+        obs = sum(1 << i for i, d in enumerate(self.params["TP_OBS_DOMAIN"]) if d == domain)
+        return tp_ctrl & ctrl, tp_obs & obs
+
+    def domain_session(self, domain, patterns, reseed, program=HEADLINE_PROGRAM,
+                       test_points=HEADLINE_TEST_POINTS, mask_seed=0, xslices=None):
+        """A BIST session of a run of one domain: that domain alone, its own test points,
+        and its pulses taken from the whole-chip program."""
+        s = session(patterns, reseed, program, test_points, mask_seed=mask_seed, xslices=xslices)
+        s.domains = 1 << domain
+        s.tp_ctrl, s.tp_obs = self.own_points(domain, test_points)
+        return s
 
     def observed_cells(self):
         """Cells outside statically masked chains."""
@@ -113,22 +132,29 @@ class Reference:
     def masked_fraction(self):
         return 1.0 - self.observed_cells().mean()
 
-    def x_cells(self):
-        """X cells as global indices and as (chain, unload slice)."""
+    def x_cells(self, domain=None):
+        """X cells as global indices and as (chain, unload slice), of one domain if given."""
         indices = cut_sim.ref_x_cells()
         chains = np.repeat(np.arange(len(self.model.chain_lengths)), self.model.chain_lengths)
-        positions = np.asarray(indices) - self.model.offsets[chains[indices]]
+        if domain is not None:
+            indices = [i for i in indices if self.model.chain_domains[chains[i]] == domain]
+        positions = np.asarray(indices, dtype=np.int64) - self.model.offsets[chains[indices]]
         pairs = [(int(chains[i]), int(self.model.chain_lengths[chains[i]] - 1 - p))
                  for i, p in zip(indices, positions)]
         return indices, pairs
 
-    def dynamic_mask(self, trials=1 << 14, seed=5):
+    def dynamic_mask(self, trials=1 << 14, seed=5, domain=None):
         """BIST mask seed, X slice list and observed cells with no static mask.
 
         The seed selects every X cell. Among random seeds that do, the one that masks
-        the fewest other cells of the listed slices is kept.
+        the fewest other cells of the listed slices is kept. With domain given, only that
+        domain's X cells and chains count, and the observed cells are those that a run of
+        the domain compacts.
         """
-        indices, pairs = self.x_cells()
+        indices, pairs = self.x_cells(domain)
+        model = self.model if domain is None else self.model.domain_view(domain)
+        if not pairs:
+            raise ValueError(f"domain {domain} has no X cells to mask")
         xslices = sorted({t for _, t in pairs})
         masker = solver.MaskSolver(self.params)
         base = solver.mask_seed(self.params, pairs, xslices)
@@ -143,7 +169,7 @@ class Reference:
         base_bits = np.array([(base >> i) & 1 for i in range(width)], dtype=np.uint8)
         candidates = (base_bits[np.newaxis, :] + combos.astype(np.int64) @ null) % 2
         cells = [(c, t) for t in xslices for c in range(self.params["NUM_CHAINS"])
-                 if t < self.model.chain_lengths[c]]
+                 if t < self.model.chain_lengths[c] and not model.outside[c]]
         select = np.array([masker.select_row(c, t) for c, t in cells], dtype=np.int64)
         weight = ((select @ candidates.T) % 2).sum(axis=0)
         best = candidates[int(np.argmin(weight))]
@@ -151,10 +177,10 @@ class Reference:
 
         # Observed cells from the model's own mask of an unload
         s = session(1, 0, mask_seed=mask_seed, xslices=xslices)
-        masked = self.model.dynamic_mask(s, mask_seed)
-        observed = np.ones(self.model.num_cells, dtype=bool)
-        t, chain = np.nonzero(self.model.unload_cell >= 0)
-        observed[self.model.unload_cell[t, chain]] = ~masked[t, chain]
+        masked = model.dynamic_mask(s, mask_seed) | model.outside[np.newaxis, :]
+        observed = ~model.outside_cells
+        t, chain = np.nonzero(model.unload_cell >= 0)
+        observed[model.unload_cell[t, chain]] = ~masked[t, chain]
         if observed[indices].any():
             raise RuntimeError("the BIST mask seed leaves an X cell unmasked")
         return mask_seed, xslices, observed
