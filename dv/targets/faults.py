@@ -120,22 +120,19 @@ def domain_faults(fault_sim, domain):
     used = pins != fault_sim.zero
     flop_domain = fault_sim.cut.cell_domain[fault_sim.cut.flop_cell]
 
-    # Mark the sources of every line: own cells, other cells, iso ports, other ports
+    # Mark the sources of every line: own cells, other cells, iso ports
     own = np.zeros(fault_sim.num_locs, dtype=bool)
     other = np.zeros(fault_sim.num_locs, dtype=bool)
     iso = np.zeros(fault_sim.num_locs, dtype=bool)
-    port = np.zeros(fault_sim.num_locs, dtype=bool)
     own[fault_sim.flop_q[flop_domain == domain]] = True
     other[fault_sim.flop_q[flop_domain != domain]] = True
     for row, name in enumerate(fault_sim.pi_names):
         if name.partition("[")[0] == "iso":
             iso[fault_sim.pi_locs[row]] = True
-        else:
-            port[fault_sim.pi_locs[row]] = True
     for start, stop in fault_sim.level_bounds:
         inputs, use = pins[start:stop], used[start:stop]
         outputs = ops[start:stop, 1]
-        for marks in (own, other, iso, port):
+        for marks in (own, other, iso):
             marks[outputs] = (marks[inputs] & use).any(axis=1)
 
     # Trace the cone back from the domain's cells
@@ -239,10 +236,10 @@ def measure_domains(sample=None, workers=2, domains=None, patterns=PATTERNS):
                 population=population, sample=sample, seconds=time.time() - started)
 
 
-def whole_chip_figures(measurement, logic):
+def whole_chip_figures(measurement, logic, population):
     """Coverage of a domain's logic faults in the saved whole-chip headline run, if any."""
     result = headline(measurement) if measurement else None
-    if result is None or result["sites"] < result["population"]:
+    if result is None or not result["sites"] == result["population"] == population:
         return None
     return site_coverage((result["fault_site"], result["fault_kind"], result["detected"]), logic)
 
@@ -268,6 +265,8 @@ def domains_report(m, whole_chip=None):
         f"Sampling        {sampling}",
         "Isolated        sites that only other domains' cells through isolation cells reach, "
         "counted apart",
+        "Shift only      stuck-at faults, isolated inputs included, that only the shift "
+        "cycle detects",
         f"Workers         {m['workers']}, {m['population']} fault sites in the netlist",
         "",
         f"{'Domain':<7} {'Cells':>6} {'L_D':>4} {'tp_ctrl':>7} {'tp_obs':>7} {'Sites':>7} "
@@ -284,9 +283,9 @@ def domains_report(m, whole_chip=None):
     for r in m["results"]:
         lines.append(f"{r['domain']:<7} {r['isolated_sites']:>15} "
                      f"{r['isolated_stuck_at']:9.2%} {r['isolated_transition']:11.2%}")
-    lines += ["", "Same faults in the whole-chip headline run"]
+    lines += ["", "Same faults in the saved whole-chip headline run (bist_faults.pickle)"]
     for r in m["results"]:
-        figures = whole_chip_figures(whole_chip, r["logic"])
+        figures = whole_chip_figures(whole_chip, r["logic"], m["population"])
         if figures is None:
             lines.append(f"  domain {r['domain']}: not shown, no full whole-chip run saved")
         else:
