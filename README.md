@@ -259,9 +259,10 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Stuck-at coverage, 8,192 BIST patterns, all 346,942 faults | at least 90% | 96.05% | `make faults` |
-| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 78.95% | `make faults` |
-| Stuck-at coverage with 443 top-up patterns added, all faults | at least 97% | 97.58% | `make faults` |
+| Stuck-at coverage, 8,192 BIST patterns, all 354,414 faults | at least 90% | 95.85% | `make faults` |
+| Transition coverage, 8,192 BIST patterns, all faults | at least 75% | 79.31% | `make faults` |
+| Stuck-at coverage with 506 top-up patterns added, all faults | at least 97% | 97.44% | `make faults` |
+| Stuck-at / transition coverage of each domain's own logic in a run of that domain, 8,192 BIST patterns at `L_D` shift periods, the other domains' cells at X (domain 0 / 1 / 2) | none | 80.64% / 97.21% / 95.85% stuck-at, 23.42% / 74.93% / 72.50% transition | `make faults FAULTS_OPTIONS=--domains` |
 | Top-up patterns run through the RTL from `chan_in`, sample of 6 | signatures equal to the model | every signature, care bit and unload bit equal | `make faults` |
 | Top-up encoding, first seed solve, 1,000 cubes of 400 care bits | at least 95% | 99.8% (998 of 1,000) | `make encoding` |
 | Top-up encoding on the small build (32 chains of 256 cells, 2 channels), default INIT at DIV 2 (8 cycles), first seed solve, 1,000 cubes of 400 care bits | none | 92.8% (928 of 1,000) | `make encoding ENCODING_OPTIONS="--build small"` |
@@ -312,7 +313,7 @@ The coverage headline runs three domains with three aligned capture pulses, ever
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
 the cells). The reference CUT has 51 control points under its 16 control enables. 35 of
 them force the hold enables of registers that would otherwise keep their value, which
-raised transition coverage from 73.09% to 78.95% (`dv/cut/README.rst` gives the
+raised transition coverage from 73.09% to 78.95% on the CUT before its isolation cells (`dv/cut/README.rst` gives the
 placement rule). `dv/targets/README.rst` gives the other capture programs and session
 splits that were measured on a sample, none of which beats the headline by more than the
 sampling margin. The small-build synthesis figures were measured before the default INIT
@@ -446,11 +447,12 @@ limit and the APB reset rule were added, which add a few gates.
   bridge, or an abort that meets the configuration check or the entry of a run of one
   domain. The sequencer states of the isolate and unisolate steps are not read from
   `STATUS` in a test.
-- The fault coverage of each domain in a run of that domain (`make faults`) has not been
-  measured, because the fault-coverage flow has no run-of-one-domain mode yet. The
-  whole-chip figures above were measured before the reference CUT got its isolation
-  cells, which add 1,130 fault sites to its netlist and change no capture in a whole-chip
-  run.
+- In a run of domain 0 of the reference CUT, the isolation cells hold the configuration
+  bus from the CPU at 0, so the chirp sequencer sees no configuration write and about 2%
+  of domain 0's cells change per capture pulse after the first (18% in a whole-chip run).
+  Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
+  faults in a whole-chip run (`make faults FAULTS_OPTIONS=--domains`). This is a property
+  of the CUT, and a run of one domain has no coverage target.
 - Two of the four branches that `make coverage` misses are new: the settle count of the
   entry, which never counts down because `ISO_SETTLE_CYCLES` is 2, and a retry whose
   synchronized `rst_ack` is still high when the request falls, which no test produces.
