@@ -448,9 +448,8 @@ limit and the APB reset rule were added, which add a few gates.
   domain. The sequencer states of the isolate and unisolate steps are not read from
   `STATUS` in a test.
 - In a run of domain 0 of the reference CUT, the isolation cells hold the configuration
-  bus from the CPU at 0, so the chirp sequencer sees no configuration write and about 2%
-  of domain 0's cells change per capture pulse after the first (18% in a whole-chip run).
-  Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
+  bus from the CPU at 0, so the chirp sequencer sees no configuration write and few of
+  domain 0's cells change after the first capture pulse. Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
   faults in a whole-chip run (`make faults FAULTS_OPTIONS=--domains`). This is a property
   of the CUT, and a run of one domain has no coverage target.
 - Two of the four branches that `make coverage` misses are new: the settle count of the
