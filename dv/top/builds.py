@@ -355,6 +355,13 @@ BUILDS = {
                       NUM_DOMAINS=3, PRPG_WIDTH=24, MISR_WIDTH=16, NUM_SESSIONS=2, NUM_SEEDS=4,
                       GOLDEN_DEPTH=8, NUM_TP_CTRL=3, NUM_TP_OBS=0),
                 cut_unequal=1, cut_x_cell=1, cut_fault_cell=83, cut_fault_value=0),
+
+        # Large build sizes with 64 chains of up to 96 cells, for runs of one domain at
+        # unequal DOMAIN_CHAIN_LEN. The unequal sweep CUT gives domain d chains of
+        # 96 - 12 * (d mod 4) cells, and the file list keeps its other domain tables.
+        Build("large_domains", "rtl/bdf_lbist_large.f", dict(NUM_CHAINS=64, MAX_CHAIN_LEN=96),
+              cut_unequal=1, build_args=SPLIT_ARGS, memories=LARGE_MEMORIES, mbist_pipe=2,
+              domain_tables=dict(DOMAIN_CHAIN_LEN=[96, 84, 72, 60, 96, 84, 72, 60])),
     ]
 }
 

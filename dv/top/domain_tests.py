@@ -5,15 +5,21 @@ from typing import List, Optional
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly
 
-from dv.model import build_params, config_check, regs, timeline
-from dv.model.regs import Globals, Session
-from dv.top.jtag_tests import JtagTest
+from dv.model import build_params, config_check, regs, stream, timeline
+from dv.model.lbist_model import ABORT_SOURCES
+from dv.model.regs import Globals, Session, StreamConfig
+from dv.top.jtag_agent import STATUS_DONE, Request
+from dv.top.jtag_tests import BOUND_EDGES, BOUND_TCK_PERIOD_PS, JtagTest
 from dv.top.run_check import ERROR_LIMIT, TAIL_MIN, RunPlan, locate, pack_bits
 from dv.top.tb_env import (
     CLOCK_PERIOD_PS,
+    HALF_PERIOD_PS,
     HANDSHAKE_LIMIT,
+    ApbAccessSeq,
+    ApbItem,
+    RegisterMirror,
     current_cycle,
     edge_time,
     read_value,
@@ -57,6 +63,8 @@ class DomainPlan:
     plan: RunPlan
     retry_edges: List[int] = field(default_factory=list)
     reset_edge: Optional[int] = None
+    isolate_edge: Optional[int] = None
+    first_shift_edge: Optional[int] = None
 
 
 @dataclass
@@ -105,7 +113,7 @@ class DomainChecker:
             report.error(f"cut_iso[{domain}] never rose")
             return report
         isolate = report.isolate_edge = iso_rises[0]
-        self.check_entry(plan, domain, report, isolate)
+        self.check_entry(plan, domain, report, isolate, exact=dplan.isolate_edge)
 
         # Find the release and the idle edge
         test_falls = falls_of(self.logs["cut_domain_test"], domain, isolate, end_edge)
@@ -133,6 +141,10 @@ class DomainChecker:
         if dplan.reset_edge is None:
             cycle_end = report.release_edge if report.release_edge is not None else last_edge
             last_pulse = self.check_pulses(plan, domain, report, isolate, cycle_end)
+            first_shift = report.anchors[0] if report.anchors else None
+            if dplan.first_shift_edge is not None and first_shift != dplan.first_shift_edge:
+                report.error(f"first shift pulse of cut_clk[{domain}] at {first_shift}, "
+                             f"expected {dplan.first_shift_edge}")
             self.check_scan_enable(plan, domain, report, isolate, cycle_end, last_pulse)
             self.check_test_points(plan, domain, report, isolate, last_edge)
             self.check_scan_data(plan, domain, report)
@@ -196,9 +208,12 @@ class DomainChecker:
                 report.error(f"{label}: cut_clk[{d}] missed {len(missing)} edges, first "
                              f"{missing[:4]}")
 
-    def check_entry(self, plan, domain, report, isolate):
+    def check_entry(self, plan, domain, report, isolate, exact=None):
         limit = 8 + 8 * plan.run.sessions + 2
-        if isolate - plan.start_edge > limit:
+        if exact is not None:
+            if isolate != exact:
+                report.error(f"cut_iso[{domain}] rose at {isolate}, expected {exact}")
+        elif isolate - plan.start_edge > limit:
             report.error(f"cut_iso[{domain}] rose {isolate - plan.start_edge} cycles after "
                          f"START, more than the check allows ({limit})")
         entry = timeline.domain_entry_edges(isolate)
@@ -893,6 +908,110 @@ class ChipRetryTest(DomainBase):
                       f"{rises[:1]}, signature {record.last_signature:#x}")
 
 
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class BridgeRetryTest(DomainBase, JtagTest):
+    """A run of D started over APB whose reset controller withholds rst_ack, an early ABORT
+    through the bridge that is ignored, the handshake timeout and the ABORT key through the
+    bridge as the retry."""
+
+    async def jtag_scenario(self):
+        dut = cocotb.top
+        cut = self.env.cut
+        responder = self.env.reset_controller
+        domain = 0
+        label = f"retry through the bridge in a run of domain {domain}"
+        await self.set_tck(BOUND_TCK_PERIOD_PS)
+        await self.port.open_sibs({0})
+        sessions = [self.domain_session(domain, patterns=2)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        result.sticky |= regs.STICKY_HANDSHAKE_TIMEOUT
+
+        # Withhold rst_ack and wait for the request
+        responder.withhold()
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        request = await cut.wait_for("rst_req", lambda value: value == 1,
+                                     self.run_cycles(run, self.padded(sessions)))
+        self.progress(f"{label}: rst_req high at edge {request}, rst_ack withheld")
+
+        # Send ABORT through the bridge before the timeout and expect it ignored
+        early = await self.bridge_write(regs.CTRL, regs.ABORT_KEY, label="early ABORT")
+        self.expect(early.status == STATUS_DONE,
+                    f"{label}: ABORT through the bridge before the timeout ended "
+                    f"{early.status_name}")
+        await wait_cycles(8)
+        self.expect(not cut["rst_req"].changes(edge_time(request + 1)),
+                    f"{label}: rst_req changed after an ABORT before the timeout")
+        self.progress(f"{label}: ABORT through the bridge ignored before the timeout, edge "
+                      f"{current_cycle()}")
+
+        # Wait for the timeout and check the stopped, isolated domain
+        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        status = await self.regs.read(regs.STATUS)
+        state = (status >> 8) & 0xF
+        self.expect(status & regs.STATUS_BUSY and status & STATUS_SCOPE and state == 7,
+                    f"{label}: STATUS {status:#x} after the timeout, expected busy, scope 1 "
+                    "and state 7 (request)")
+        self.expect(cut.pulses(domain, request, current_cycle()) == [],
+                    f"{label}: cut_clk[{domain}] pulsed while waiting for rst_ack")
+        self.expect(bit(cut["cut_iso"].value, domain) == 1
+                    and bit(cut["cut_domain_test"].value, domain) == 1,
+                    f"{label}: domain {domain} left isolation or test mode without rst_ack")
+
+        # Answer the request that the retry raises again, not the one that timed out
+        async def answer_after_fall():
+            await FallingEdge(dut.rst_req)
+            responder.answer()
+
+        answering = cocotb.start_soon(answer_after_fall())
+
+        # Retry with the ABORT key through the bridge
+        holder = {}
+
+        def note(first, bits):
+            holder["update"] = self.driver.clock.time_of(first + len(bits) - 1)
+
+        retry = await self.bridge_write(regs.CTRL, regs.ABORT_KEY, bound=BOUND_EDGES,
+                                        on_start=note, label="retry ABORT")
+        self.expect(retry.status == STATUS_DONE,
+                    f"{label}: the retry through the bridge ended {retry.status_name}")
+        update_edge = holder["update"] // CLOCK_PERIOD_PS
+        end_edge = (holder["update"] + BOUND_EDGES * self.driver.clock.period_ps) \
+            // CLOCK_PERIOD_PS + 1
+        await self.wait_domain_idle(domain, 800, label)
+        answering.kill()
+
+        # Take K from the fall of rst_req, which must lie between Update-DR and the end of
+        # the access
+        falls = [t // CLOCK_PERIOD_PS for t, _, new in
+                 cut["rst_req"].changes(edge_time(request + 1)) if not new]
+        taken = falls[0] - 1 if falls else None
+        self.expect(taken is not None and update_edge < taken < end_edge,
+                    f"{label}: rst_req fell at {falls[:1]}, the bridge access ran from "
+                    f"Update-DR at edge {update_edge} to edge {end_edge}")
+        counts = self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        dplan.retry_edges = [taken] if taken is not None else []
+        report = await self.finish_domain(dplan, label)
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the run, expected bit 5 and done")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+        # Expect D back through its own reset and equal to the twin
+        resets = responder.reset_domains
+        self.expect(resets[-1:] == [1 << domain], f"{label}: the reset controller reset "
+                                                  f"domains {resets[-1:]}, expected {1 << domain:#x}")
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: retry taken at edge {taken} between Update-DR at "
+                      f"{update_edge} and {end_edge}, idle at {report.idle_edge}, twin "
+                      f"differences {counts}")
+
+
 # Abort, timeout and resets
 
 
@@ -1109,6 +1228,429 @@ class DomainTapResetTest(DomainBase, JtagTest):
                       f"{report.idle_edge}")
 
 
+# Aborts that meet the check and the entry
+
+
+class EntryBase(DomainBase):
+    """Runs of D with a long lead-in, all on the same seeds, each ended in its check or its
+    entry. E is taken from a run that goes to its end."""
+
+    def setup(self, domain):
+        if not hasattr(self, "fixed_seeds"):
+            self.fixed_seeds = self.random_seeds()
+        sessions = [self.domain_session(domain, patterns=2, pulse_count=[2] * 8,
+                                        pulse_start=[1] * 8)]
+        run = self.domain_run(domain, sessions, seeds=list(self.fixed_seeds), se_pre=6,
+                              se_post=6, irq_en=regs.STICKY_DONE | regs.STICKY_ABORTED)
+        self.with_goldens(run, self.padded(sessions))
+        return run, sessions
+
+    def scope_edge(self, domain, after_edge):
+        """Edge at which rst_domains named D alone, the START edge of a run of D."""
+        changes = [t // CLOCK_PERIOD_PS for t, _, new in
+                   self.env.cut["rst_domains"].changes(edge_time(after_edge))
+                   if new == 1 << domain]
+        return changes[0] if changes else None
+
+    async def reference(self, domain):
+        """Run D to its end and return E - R, from the START edge R to the isolate edge E, and
+        the edge of D's first shift pulse after E."""
+        run, sessions = self.setup(domain)
+        label = f"reference run of domain {domain}"
+        _, _, report = await self.run_domain(domain, sessions, label, se_pre=6, se_post=6,
+                                             seeds=list(self.fixed_seeds),
+                                             irq_en=regs.STICKY_DONE | regs.STICKY_ABORTED)
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        start = self.scope_edge(domain, report.isolate_edge - 200)
+        offset = report.isolate_edge - start
+        first_shift = report.anchors[0] - report.isolate_edge if report.anchors else None
+        self.progress(f"{label}: START edge {start}, isolate at START + {offset}, first shift "
+                      f"pulse at E + {first_shift}")
+        return offset, first_shift
+
+    def outcome(self, taken_first, taken_last, entry_edge):
+        """Outcome that the specification gives for an abort taken at an edge from
+        taken_first to taken_last: "check" while the check runs and "entry" from E on.
+
+        The specification gives the edge E but not the last edge of the check, so a key
+        taken at E - 2 or E - 1, which the sequencer sees at E - 1 or E, may end the run
+        either way.
+        """
+        if taken_last <= entry_edge - 3:
+            return "check"
+        if taken_first >= entry_edge:
+            return "entry"
+        return "either"
+
+    async def check_aborted(self, domain, run, sessions, start_edge, entry_edge, expected,
+                            source, label):
+        """Check a run that an abort ended in its check or its entry and return which."""
+        cut = self.env.cut
+        entered = bool(rises_of(cut["cut_iso"], domain, start_edge))
+        outcome = "entry" if entered else "check"
+        self.expect(expected in ("either", outcome),
+                    f"{label}: the abort ended the run in its {outcome}, the specification "
+                    f"gives the {expected}")
+        if entered:
+            result = self.model.run(run, self.padded(sessions), self.cut_model,
+                                    abort=(0, -1, source))
+            self.check_twin_run(domain, label, expect_domain_differs=False)
+            dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge,
+                                     abort=(0, -1, False))
+            report = self.domain_checker.check(dplan, current_cycle())
+            isolate = report.isolate_edge
+            self.expect(isolate == entry_edge,
+                        f"{label}: cut_iso[{domain}] rose at {isolate}, expected {entry_edge}")
+        else:
+            result = self.model.abort_during_check(source)
+            self.check_twin_run(domain, label, expect_domain_differs=False)
+            dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge,
+                                     entered=False)
+            report = self.domain_checker.check(dplan, current_cycle())
+        await self.check_results(dplan.plan, report, label)
+        info = regs.decode_error_info(await self.regs.read(regs.ERROR_INFO))
+        self.expect(info["code"] == 0 and info["abort_source"] == ABORT_SOURCES[source],
+                    f"{label}: ERROR_INFO {info}, expected abort source "
+                    f"{ABORT_SOURCES[source]} and no code")
+        await self.check_mission(domain, label)
+        return outcome, report
+
+    async def check_mission(self, domain, label, cycles=8):
+        """Idle outputs and every domain clock running, then every domain equal to the twin."""
+        dut = cocotb.top
+        for name in ("cut_iso", "cut_domain_test", "rst_req", "cut_se", "cut_test_mode"):
+            value = read_value(getattr(dut, name))
+            self.expect(value == 0, f"{label}: {name} is {value:#x} after the run")
+        self.expect(read_value(dut.rst_domains) == self.all_domains(),
+                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} after the run")
+        now_edge = current_cycle()
+        await wait_cycles(cycles)
+        for d in range(self.params["NUM_DOMAINS"]):
+            pulses = self.env.cut.pulses(d, now_edge + 1, now_edge + cycles)
+            self.expect(pulses == list(range(now_edge + 1, now_edge + cycles + 1)),
+                        f"{label}: cut_clk[{d}] pulsed at {pulses} after the run")
+        await self.twin_settled(f"{label}, after the run")
+
+    def check_entry_steps(self, domain, entry_edge, last_edge, label):
+        """The entry steps up to last_edge at their edges and none after."""
+        cut = self.env.cut
+        steps = timeline.domain_entry_edges(entry_edge)
+        start = entry_edge - 40
+        for name, log, step in (("cut_iso", cut["cut_iso"], "isolate"),
+                                ("cut_domain_test", cut["cut_domain_test"], "test_mode"),
+                                ("cut_se", cut["cut_se"], "scan_on")):
+            rises = rises_of(log, domain, start, last_edge)
+            expected = [steps[step]] if steps[step] <= last_edge else []
+            self.expect(rises == expected, f"{label}: {name}[{domain}] rose at {rises} up to "
+                                           f"edge {last_edge}, expected {expected}")
+        pulses = self.env.cut.pulses(domain, start, last_edge)
+        expected = list(range(start, min(steps["close"], last_edge) + 1))
+        self.expect(pulses == expected,
+                    f"{label}: cut_clk[{domain}] pulsed up to {pulses[-1:]} with gaps "
+                    f"{sorted(set(expected) - set(pulses))[:4]}, expected every edge up to "
+                    f"{expected[-1:]} and none after")
+
+    async def cold_reset(self, label, cycles=6):
+        """Pull rst_n and every functional reset, check the outputs at once and the domain
+        clocks during the reset, and release. Returns the reset and release edges."""
+        dut = cocotb.top
+        self.twin_enable(0)
+        dut.rst_n.value = 0
+        dut.func_rst_n.value = 0
+
+        # Expect every output at its reset value at once
+        await ReadOnly()
+        reset_edge = current_cycle()
+        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
+                     "cut_domain_test", "cut_iso", "rst_req", "irq", "chan_strobe", "PREADY",
+                     "PSLVERR", "PRDATA"):
+            value = read_value(getattr(dut, name))
+            self.expect(value == 0, f"{label}: {name} is {value:#x} while rst_n is low")
+        self.expect(read_value(dut.rst_domains) == self.all_domains(),
+                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} while rst_n is low")
+        self.mirror.reset()
+        self.env.scoreboard.mode = "idle"
+        await wait_cycles(cycles)
+        for d in range(self.params["NUM_DOMAINS"]):
+            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + cycles)
+            self.expect(pulses == list(range(reset_edge + 1, reset_edge + cycles + 1)),
+                        f"{label}: cut_clk[{d}] pulsed at {pulses} during reset")
+        dut.rst_n.value = 1
+        dut.func_rst_n.value = self.all_domains()
+        return reset_edge, current_cycle()
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class EntryAbortTest(EntryBase):
+    """The ABORT key taken at each edge of the configuration check and of the entry of a run
+    of D, and rst_n after each entry step."""
+
+    async def scenario(self):
+        domain = self.params["NUM_DOMAINS"] - 1
+        offset, first_shift = await self.reference(domain)
+        first = current_cycle() + 2
+        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
+        self.key_edges = calibration.complete_edge - first
+        self.expect(first_shift is not None and first_shift > 4 + 8,
+                    f"the first shift pulse at E + {first_shift} leaves no lead-in for the "
+                    "aborts of the entry")
+        seen = {}
+        gap = 0
+        while True:
+            run, sessions = self.setup(domain)
+            start_edge, taken = await self.start_with_abort(domain, run, sessions, gap)
+            start = self.scope_edge(domain, start_edge - 4)
+            entry_edge = start + offset
+            label = f"ABORT taken at START + {taken - start} (E + {taken - entry_edge})"
+            await self.wait_domain_idle(domain, 2000, label)
+            expected = self.outcome(taken, taken, entry_edge)
+            outcome, _ = await self.check_aborted(domain, run, sessions, start_edge, entry_edge,
+                                                  expected, "key", label)
+            seen.setdefault(taken - start, outcome)
+            self.progress(f"{label}: expected {expected}, ended in the {outcome}")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            gap += 1
+            if taken >= entry_edge + 4:
+                break
+        missing = sorted(set(range(min(seen), offset + 5)) - set(seen))
+        self.expect(not missing, f"no ABORT was taken at START + {missing}")
+        self.progress(f"ABORT taken at START + {min(seen)} to {max(seen)}: "
+                      f"{sum(1 for o in seen.values() if o == 'check')} ended in the check")
+
+        # Pull rst_n in the check and after each entry step
+        for step in (-3, 0, 1, 2, 3, 4):
+            await self.reset_at(domain, offset, step)
+
+    async def start_with_abort(self, domain, run, sessions, gap):
+        """START and then the ABORT key, gap edges after the START completes (back to back
+        at 0). Returns START's completing edge and the edge at which the key was taken."""
+        await self.program(run, self.padded(sessions))
+        self.twin_enable(0)
+        await wait_cycles(2)
+        self.twin_enable(self.all_domains())
+        first = current_cycle() + 2
+        start = ApbItem(write=True, addr=regs.CTRL, data=regs.START_KEY, at_edge=first)
+        abort = ApbItem(write=True, addr=regs.CTRL, data=regs.ABORT_KEY)
+        items = [start]
+        if gap == 0:
+            start.follow = [abort]
+        else:
+            abort.at_edge = first + self.key_edges + gap
+            items.append(abort)
+        await ApbAccessSeq("keys", items).start(self.regs.sequencer)
+        self.env.scoreboard.mode = "busy"
+        self.mirror.running = True
+        self.expect(start.transfer.complete_edge == first + self.key_edges,
+                    f"START set up at edge {first} completed at {start.transfer.complete_edge}")
+        self.expect(not start.transfer.pslverr and not abort.transfer.pslverr,
+                    "START or ABORT got PSLVERR")
+        return start.transfer.complete_edge, abort.transfer.complete_edge - 1
+
+    async def reset_at(self, domain, offset, step):
+        """rst_n just after edge E + step of a run of D."""
+        run, sessions = self.setup(domain)
+        name = {-3: "in the check", 0: "after isolate", 1: "between isolate and close",
+                2: "after close", 3: "after test mode", 4: "after scan on"}[step]
+        label = f"rst_n {name} (E + {step})"
+        await self.start_domain(domain, run, sessions, label)
+        start = await self.env.cut.wait_for("rst_domains", lambda value: value == 1 << domain,
+                                            20)
+        entry_edge = start + offset
+        await wait_until(edge_time(entry_edge + step) + HALF_PERIOD_PS)
+        counts = self.twin_counts()
+        self.expect(not any(c for d, c in enumerate(counts) if d != domain),
+                    f"{label}: twin differences {counts} before rst_n")
+        reset_edge, release = await self.cold_reset(label)
+        self.expect(reset_edge == entry_edge + step,
+                    f"{label}: rst_n fell after edge {reset_edge}, planned {entry_edge + step}")
+        self.check_entry_steps(domain, entry_edge, reset_edge, label)
+        report = DomainReport()
+        self.domain_checker.check_others(domain, report, start, reset_edge)
+        self.domain_checker.check_invariants(report, start, reset_edge + 1)
+        for message in report.errors:
+            self.fail(f"{label}: {message}")
+
+        # Read in the first cycle that the block accepts after rst_n
+        status = await self.regs.read(regs.STATUS, at_edge=release + 2)
+        self.expect(not status & (regs.STATUS_BUSY | STATUS_SCOPE),
+                    f"{label}: STATUS {status:#x} after rst_n")
+        await self.twin_settled(f"{label}, after the cold reset")
+        self.progress(f"{label}: START edge {start}, E {entry_edge}, reset after edge "
+                      f"{reset_edge}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class EntryTapResetTest(EntryBase, JtagTest):
+    """A TAP reset of a TAP-started run of D at each edge of the check and of the entry."""
+
+    async def jtag_scenario(self):
+        domain = self.params["NUM_DOMAINS"] - 1
+        offset, _ = await self.reference(domain)
+        outcomes = {}
+        for delay in range(0, offset + 6):
+            run, sessions = self.setup(domain)
+            run.irq_en = regs.STICKY_DONE | regs.STICKY_ABORTED
+            await self.program(run, self.padded(sessions))
+            await self.port.ensure_open(0)
+            self.twin_enable(0)
+            await wait_cycles(2)
+            self.twin_enable(self.all_domains())
+            holder = {}
+            resetter = cocotb.start_soon(self.reset_after_start(domain, delay, holder))
+            self.mirror.running = True
+            self.env.scoreboard.mode = "busy"
+            await self.port.scan(requests={0: Request(True, regs.CTRL // 4, regs.START_KEY)})
+            await resetter
+            self.port.tap_reset()
+            start, asserted = holder["start"], holder["asserted"]
+            entry_edge = start + offset
+            label = f"TAP reset after START + {asserted - start} (E + {asserted - entry_edge})"
+            await self.driver.idle(4)
+            await self.driver.release_trst()
+            await self.wait_domain_idle(domain, 2000, label)
+
+            # The TAP reset level crosses a flop and a two-flop synchronizer, so it acts as
+            # a key taken up to three edges after trst_n falls
+            expected = self.outcome(asserted, asserted + 3, entry_edge)
+            self.mirror.IDLE_STATUS_MASK = RegisterMirror.IDLE_STATUS_MASK & ~regs.STATUS_FROM_TAP
+            try:
+                outcome, _ = await self.check_aborted(domain, run, sessions, start, entry_edge,
+                                                      expected, "tap", label)
+            finally:
+                del self.mirror.IDLE_STATUS_MASK
+            outcomes[asserted - start] = outcome
+            self.progress(f"{label}: expected {expected}, ended in the {outcome}")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.expect("check" in outcomes.values() and "entry" in outcomes.values(),
+                    f"the TAP resets ended the runs in {sorted(set(outcomes.values()))} only")
+
+    async def reset_after_start(self, domain, delay, holder):
+        """Pull trst_n delay edges after the START edge of a run of D."""
+        start = await self.env.cut.wait_for("rst_domains", lambda value: value == 1 << domain,
+                                            4000)
+        holder["start"] = start
+        await wait_cycles(delay)
+        holder["asserted"] = current_cycle()
+        cocotb.top.trst_n.value = 0
+        self.driver.enter_reset()
+
+
+# Sequencer states in STATUS
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainStatusTest(DomainBase):
+    """STATUS read back to back through the entry and the exit of runs of D, each read
+    checked against the step edges that the ports show."""
+
+    READS = 24
+
+    async def scenario(self):
+        responder = self.env.reset_controller
+        responder.prompt_range = (6, 6)
+        checked = {2: 0, 7: 0, 8: 0}
+        for domain in self.domains_with_chains()[-2:]:
+            for phase in range(3):
+                label = f"STATUS in a run of domain {domain}, phase {phase}"
+                counts = await self.status_run(domain, phase, label)
+                for state, count in counts.items():
+                    checked[state] += count
+        responder.prompt_range = (2, 12)
+        for state, count in checked.items():
+            self.expect(count > 0, f"no read was checked against state {state} "
+                                   f"({regs.SEQ_STATES[state]})")
+        self.progress(f"reads checked per state {checked}")
+
+    async def burst(self, first_edge):
+        """Back-to-back STATUS reads from first_edge; returns their transfers."""
+        head = ApbItem(write=False, addr=regs.STATUS, at_edge=first_edge,
+                       follow=[ApbItem(write=False, addr=regs.STATUS)
+                               for _ in range(self.READS - 1)])
+        await ApbAccessSeq("status", [head]).start(self.regs.sequencer)
+        return [item.transfer for item in [head] + head.follow]
+
+    async def status_run(self, domain, phase, label):
+        cut = self.env.cut
+        sessions = [self.domain_session(domain, patterns=2)]
+        run = self.domain_run(domain, sessions, irq_en=regs.STICKY_DONE)
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        start_edge = await self.start_domain(domain, run, sessions, label)
+        entry_reads = await self.burst(start_edge + 1 + phase)
+        await cut.wait_for("rst_req", lambda value: value == 1,
+                           self.run_cycles(run, self.padded(sessions)))
+        exit_reads = await self.burst(current_cycle() + 2 + phase)
+        await self.wait_domain_idle(domain, 800, label)
+        self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        report = await self.finish_domain(dplan, label)
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        await self.twin_settled(f"{label}, after the exit")
+        if None in (report.isolate_edge, report.stop_edge, report.release_edge,
+                    report.idle_edge):
+            self.fail(f"{label}: the run did not show every step")
+            return {}
+        return self.check_reads(domain, entry_reads + exit_reads, report, label)
+
+    def expected_state(self, edge, report):
+        """State that the specification gives after an edge, or None where it gives none."""
+        entry = report.isolate_edge
+        release = report.release_edge
+        if entry <= edge <= entry + timeline.SETTLE_CYCLES:
+            return 2
+        if report.stop_edge + 1 <= edge < release:
+            return 7
+        if release <= edge <= release + timeline.RELEASE_CYCLES:
+            return 8
+        if edge >= report.idle_edge:
+            return 0
+        return None
+
+    def check_reads(self, domain, transfers, report, label):
+        """A read completing at edge c returns STATUS as it stood after edge c - 2 or c - 1.
+        Each field is checked where both give the same value."""
+        logs = self.env.cut.logs
+        counts = {2: 0, 7: 0, 8: 0}
+        busy_from = self.scope_edge_of(domain, report)
+        for transfer in transfers:
+            edges = (transfer.complete_edge - 2, transfer.complete_edge - 1)
+            status = transfer.prdata
+            state = (status >> 8) & 0xF
+            where = f"{label}: STATUS {status:#06x} read at edge {transfer.complete_edge}"
+            states = {self.expected_state(edge, report) for edge in edges}
+            if len(states) == 1 and None not in states:
+                expected = states.pop()
+                self.expect(state == expected, f"{where}, state {state}, expected {expected} "
+                                               f"({regs.SEQ_STATES[expected]})")
+                if expected in counts:
+                    counts[expected] += 1
+            busy = {busy_from <= edge < report.idle_edge for edge in edges}
+            if len(busy) == 1:
+                running = busy.pop()
+                scope = STATUS_SCOPE | domain << STATUS_DOMAIN_LSB if running else 0
+                self.expect(bool(status & regs.STATUS_BUSY) == running
+                            and status & (STATUS_SCOPE | 7 << STATUS_DOMAIN_LSB) == scope,
+                            f"{where}, expected busy {int(running)} and scope bits {scope:#x}")
+            tests = {bool(logs["cut_domain_test"].after_edge(edge)) for edge in edges}
+            if len(tests) == 1:
+                self.expect(bool(status & regs.STATUS_TEST_MODE) == tests.pop(),
+                            f"{where}, bit 1 differs from cut_domain_test")
+            requests = {bool(logs["rst_req"].after_edge(edge)) for edge in edges}
+            if len(requests) == 1:
+                self.expect(bool(status & regs.STATUS_RST_REQ) == requests.pop(),
+                            f"{where}, bit 3 differs from rst_req")
+        self.progress(f"{label}: isolate {report.isolate_edge}, stop {report.stop_edge}, "
+                      f"release {report.release_edge}, idle {report.idle_edge}, reads checked "
+                      f"per state {counts}")
+        return counts
+
+    def scope_edge_of(self, domain, report):
+        changes = [t // CLOCK_PERIOD_PS for t, _, new in self.env.cut["rst_domains"].changes(
+            edge_time(report.isolate_edge - 200), edge_time(report.isolate_edge))
+            if new == 1 << domain]
+        return changes[-1]
+
+
 # Refusals and bus traffic
 
 
@@ -1143,18 +1685,21 @@ class DomainRefusalTest(DomainBase):
                           [{}, dict(tp_obs=1 << foreign_obs)], 28))
         return cases
 
+    def run_model(self, run, sessions):
+        return self.model.run(run, sessions, self.cut_model)
+
     def foreign_point(self, table, domain):
         return next((i for i, d in enumerate(self.tables[table]) if d != domain), None)
 
     async def scenario(self):
         codes = set()
-        for label, domain, session_fields, code in self.cases():
+        for label, domain, session_fields, code, *run_fields in self.cases():
             sessions = [self.domain_session(domain % self.params["NUM_DOMAINS"], **changes)
                         for changes in session_fields]
             sessions = self.padded(sessions)
             run = self.domain_run(domain, sessions[:len(session_fields)],
-                                  irq_en=regs.STICKY_CONFIG_ERROR)
-            result = self.model.run(run, sessions, self.cut_model)
+                                  irq_en=regs.STICKY_CONFIG_ERROR, **dict(*run_fields))
+            result = self.run_model(run, sessions)
             self.expect(result.error_code == code,
                         f"{label}: the model gives code {result.error_code}, expected {code}")
             codes.add(result.error_code)
@@ -1240,6 +1785,156 @@ class DomainTrafficTest(DomainBase):
         return addr, self.rng.getrandbits(32), self.rng.randrange(1, 16)
 
 
+# Stream mode
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainStreamTest(DomainBase):
+    """A run of D in pin mode, then in stream mode with the node off and on, each with the
+    same results. The entry follows Stream run timing two edges later than a whole-chip
+    stream run."""
+
+    TIMEOUT = 64
+
+    async def scenario(self):
+        cocotb.top.ssn_data_in.value = 0
+        domain = self.params["NUM_DOMAINS"] - 1
+        self.fixed_seeds = self.random_seeds()
+        chip_entry, chip_first = await self.whole_chip_stream()
+
+        # Run D in pin mode for the reference results
+        sessions = [self.domain_session(domain, patterns=3, checkpoint=1)]
+        label = f"run of domain {domain} in pin mode"
+        run, pin_result, pin_report = await self.run_domain(
+            domain, sessions, label, seeds=list(self.fixed_seeds), timeout=self.TIMEOUT,
+            irq_en=regs.STICKY_DONE)
+        pin_signature = await self.last_signature()
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+        # Run D in stream mode with the node off and on
+        for config in (StreamConfig(source=1),
+                       StreamConfig(source=1, node_enable=1, receive=1, transmit=1)):
+            label = (f"run of domain {domain} in stream mode, node "
+                     f"{'on' if config.node_enable else 'off'}")
+            result = stream.stream_run(self.model, run, self.padded(sessions), self.cut_model,
+                                       config)
+            self.expect([r.last_signature for r in result.records]
+                        == [r.last_signature for r in pin_result.records]
+                        and result.sticky == pin_result.sticky,
+                        f"{label}: the model's results differ from pin mode")
+            await self.set_stream(config, label)
+            start_edge = await self.start_domain(domain, run, sessions, label)
+            run_timeline = stream.StreamRunTimeline(run, self.padded(sessions), self.params,
+                                                    config)
+            reads = await self.wait_domain_idle(domain, self.run_cycles(run, self.padded(
+                sessions)) + run_timeline.entry(), label)
+            self.expect(reads > 0, f"{label}: STATUS never showed the run busy")
+            self.check_twin_run(domain, label)
+            dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+            dplan.isolate_edge = start_edge + run_timeline.entry()
+            dplan.first_shift_edge = start_edge + run_timeline.first_pulses()[0]
+            self.expect(run_timeline.entry() == chip_entry and run_timeline.first_pulses()[0]
+                        == chip_first + timeline.SETTLE_CYCLES,
+                        f"{label}: the model puts E at START + {run_timeline.entry()} and the "
+                        f"first shift pulse at START + {run_timeline.first_pulses()[0]}, the "
+                        f"whole-chip stream run entered at START + {chip_entry} and shifted "
+                        f"from START + {chip_first}")
+            report = await self.finish_domain(dplan, label)
+            signature = await self.last_signature()
+            self.expect(signature == pin_signature,
+                        f"{label}: LAST_SIG {signature:#x}, {pin_signature:#x} in pin mode")
+            self.expect(report.periods == pin_report.periods,
+                        f"{label}: pattern periods {report.periods}, in pin mode "
+                        f"{pin_report.periods}")
+            for address in (regs.STREAM_RX_COUNT, regs.STREAM_TX_COUNT):
+                count = await self.regs.read(address)
+                self.expect(count == 0, f"{label}: {address:#x} reads {count} after a BIST run")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            await self.twin_settled(f"{label}, after the exit")
+            self.progress(f"{label}: isolate at START + {report.isolate_edge - start_edge}, "
+                          f"first shift pulse at START + {report.anchors[0] - start_edge}, "
+                          f"signature {signature:#x} as in pin mode")
+        await self.set_stream(StreamConfig(), "back to pin mode")
+
+    async def set_stream(self, config, label):
+        """Disable the node, write the configuration and check the node's state."""
+        await self.regs.write(regs.STREAM_CTRL, 0)
+        await self.regs.write_all(regs.stream_writes(config))
+        await wait_cycles(48)
+
+        # The node is never synced here, so it shows on but never in step
+        expected = regs.STREAM_NODE_ON if config.node_enable else 0
+        self.mirror.known[regs.STREAM_STATUS] = expected
+        status = await self.regs.read(regs.STREAM_STATUS)
+        self.expect(status == expected, f"{label}: STREAM_STATUS {status:#x}, expected "
+                                        f"{expected:#x}")
+
+    async def last_signature(self):
+        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
+        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
+        return low | high << 32
+
+    async def whole_chip_stream(self):
+        """A whole-chip BIST run in stream mode with the node off. Returns its entry edge
+        (every gate enable falls) and its first shift pulse, both from START."""
+        label = "whole-chip run in stream mode"
+        config = StreamConfig(source=1)
+        sessions = [self.session(patterns=2)]
+        run = Globals(sessions=1, seeds=list(self.fixed_seeds), timeout=self.TIMEOUT,
+                      irq_en=regs.STICKY_DONE, static_mask=self.static_mask())
+        self.with_goldens(run, self.padded(sessions))
+        result = stream.stream_run(self.model, run, self.padded(sessions), self.cut_model,
+                                   config)
+        run_timeline = stream.StreamRunTimeline(run, self.padded(sessions), self.params, config)
+        await self.set_stream(config, label)
+        await self.program(run, self.padded(sessions))
+        start_edge = await self.start()
+        await self.wait_idle(self.run_cycles(run, self.padded(sessions)) + run_timeline.entry())
+        cut = self.env.cut
+        mode_rises = rises_of(cut["cut_test_mode"], 0, start_edge)
+        pulses = cut.pulses(0, start_edge, mode_rises[0] + 400) if mode_rises else []
+        closed = [edge for edge in pulses if edge + 1 not in pulses]
+        entry = closed[0] - start_edge if closed else None
+        later = [edge for edge in pulses if closed and edge > closed[0] + 1]
+        first = later[0] - start_edge if later else None
+        self.expect(entry == run_timeline.entry(),
+                    f"{label}: gates closed at START + {entry}, Stream run timing gives "
+                    f"T0 = START + {run_timeline.entry()}")
+        self.expect(first == run_timeline.first_pulses()[0],
+                    f"{label}: first shift pulse at START + {first}, Stream run timing gives "
+                    f"START + {run_timeline.first_pulses()[0]}")
+        self.mirror.apply_run(result)
+        self.env.scoreboard.mode = "idle"
+        await self.read_results()
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        await self.set_stream(StreamConfig(), "back to pin mode")
+        self.progress(f"{label}: gates closed at START + {entry}, first shift pulse at START + "
+                      f"{first}")
+        return entry, first
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainStreamRefusalTest(DomainRefusalTest):
+    """The START refusals of a run of one domain in stream mode, with the node off, and the
+    order of codes 25 and 19."""
+
+    STREAM = StreamConfig(source=1)
+
+    def cases(self):
+        cases = [case + ({"timeout": 64},) for case in super().cases()]
+        count = self.params["NUM_DOMAINS"]
+        cases += [("D at NUM_DOMAINS and TIMEOUT zero", count, [{}], 25, {"timeout": 0}),
+                  ("TIMEOUT zero", 0, [{}], 19, {"timeout": 0})]
+        return cases
+
+    def run_model(self, run, sessions):
+        return stream.stream_run(self.model, run, sessions, self.cut_model, self.STREAM)
+
+    async def program(self, run, sessions):
+        await super().program(run, sessions)
+        await self.regs.write_all(regs.stream_writes(self.STREAM))
+
+
 # Pattern period of every domain
 
 
@@ -1248,25 +1943,48 @@ class DomainPeriodTest(DomainBase):
     """One run per domain, each pattern period L_D * DIV + WN and within 4 shift periods of
     the domain's own longest chain."""
 
+    def cases(self):
+        return [(domain, div_sel) for domain in self.domains_with_chains() for div_sel in (0, 1)]
+
     async def scenario(self):
-        for domain in self.domains_with_chains():
-            for div_sel in (0, 1):
-                sessions = [self.domain_session(domain, patterns=3)]
-                label = f"run of domain {domain} at DIV {regs.DIV_VALUES[div_sel]}"
-                run, _, report = await self.run_domain(domain, sessions, label, div_sel=div_sel,
-                                                       irq_en=regs.STICKY_DONE)
-                load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
-                length = self.tables["DOMAIN_CHAIN_LEN"][domain]
-                div = load_timeline.div
-                self.expect(load_timeline.length == length,
-                            f"{label}: the model loads {load_timeline.length} slices, "
-                            f"DOMAIN_CHAIN_LEN gives {length}")
-                expected = length * div + load_timeline.window
-                self.expect(report.periods.get(0) == [expected],
-                            f"{label}: pattern periods {report.periods.get(0)}, expected "
-                            f"[{expected}]")
-                if load_timeline.window <= 4 * div:
-                    self.expect(expected <= (length + 4) * div,
-                                f"{label}: period {expected} is over (L_D + 4) x DIV")
-                self.progress(f"{label}: L_D {length}, period {report.periods.get(0)}")
-                await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        for domain, div_sel in self.cases():
+            sessions = [self.domain_session(domain, patterns=3)]
+            label = f"run of domain {domain} at DIV {regs.DIV_VALUES[div_sel]}"
+            run, result, report = await self.run_domain(domain, sessions, label,
+                                                        div_sel=div_sel, irq_en=regs.STICKY_DONE)
+            load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
+            length = self.tables["DOMAIN_CHAIN_LEN"][domain]
+            div = load_timeline.div
+            self.expect(load_timeline.length == length,
+                        f"{label}: the model loads {load_timeline.length} slices, "
+                        f"DOMAIN_CHAIN_LEN gives {length}")
+            expected = length * div + load_timeline.window
+            self.expect(report.periods.get(0) == [expected],
+                        f"{label}: pattern periods {report.periods.get(0)}, expected "
+                        f"[{expected}]")
+            if load_timeline.window <= 4 * div:
+                self.expect(expected <= (length + 4) * div,
+                            f"{label}: period {expected} is over (L_D + 4) x DIV")
+
+            # Compare the last signature with the model's
+            record = result.records[0]
+            low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
+            high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
+            self.expect(low | high << 32 == record.last_signature and not record.fail,
+                        f"{label}: LAST_SIG {low | high << 32:#x}, model "
+                        f"{record.last_signature:#x}, model fail {record.fail}")
+            self.progress(f"{label}: L_D {length}, period {report.periods.get(0)}, signature "
+                          f"{record.last_signature:#x}")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainLengthTest(DomainPeriodTest):
+    """Runs of domains of unequal L_D on the large build's sizes, one domain of each length,
+    with the signatures and records read back against the model."""
+
+    def cases(self):
+        lengths = self.tables["DOMAIN_CHAIN_LEN"]
+        domains = self.domains_with_chains()
+        picked = sorted({lengths[domain]: domain for domain in domains}.values())
+        return [(domain, 0) for domain in picked] + [(picked[-1], 2)]

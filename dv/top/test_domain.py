@@ -21,8 +21,18 @@ GROUPS = {
     "small_cold_reset": ("small", ["DomainColdResetTest"]),
     "small_tap": ("small", ["DomainTapResetTest"]),
     "small_refusals": ("small", ["DomainRefusalTest", "DomainTrafficTest"]),
+    "small_bridge_retry": ("small", ["BridgeRetryTest"]),
+    "small_entry_abort": ("small", ["EntryAbortTest"]),
+    "small_entry_tap": ("small", ["EntryTapResetTest"]),
+    "small_states": ("small", ["DomainStatusTest"]),
+    "small_stream": ("small", ["DomainStreamTest", "DomainStreamRefusalTest"]),
     "two_cells": ("two_cells", ["DomainRunTest"]),
+    "large_domains": ("large_domains", ["DomainLengthTest"]),
 }
+
+# Groups that run in make regress only, because they need a build of their own that takes
+# long to compile
+REGRESS_GROUPS = {"large_domains"}
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}
@@ -47,6 +57,8 @@ def cases():
     for group, (build_name, tests) in GROUPS.items():
         for name in tests:
             marks = [pytest.mark.xdist_group(f"domain_{build_name}")]
+            if group in REGRESS_GROUPS:
+                marks.append(pytest.mark.regress)
             reason = KNOWN_FAILURES.get((group, name))
             if reason:
                 marks.append(pytest.mark.xfail(strict=True, reason=reason))
