@@ -52,7 +52,7 @@ Test suites
    * - ``dv/cut``
      - fixtures against their Python references, kyupy against four-state Icarus, the isolation, per-domain resets and mission workload of the reference CUT in Icarus
    * - ``dv/top/test_domain.py``, ``dv/top/test_domain_tables.py``
-     - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes, abort, timeout, TAP reset, ``rst_n``, refusals 25 to 28, APB traffic, the first access after each reset, the pattern period of eight domains; legal and illegal domain tables at elaboration
+     - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes and through the bridge, abort, timeout, TAP reset, ``rst_n``, aborts and resets at each edge of the check and the entry, the sequencer states in ``STATUS``, stream mode, refusals 25 to 28 in both modes, APB traffic, the first access after each reset, the pattern period of eight domains, runs of unequal domains on the large build's sizes (listed below); legal and illegal domain tables at elaboration
    * - ``dv/syn``
      - the port delay reader of the layout check and the synthesis report against every delay form
    * - ``dv/top/test_twin.py``
@@ -644,6 +644,48 @@ that sees ``node_on`` high, for an out part that spans later bus cycles, is sent
 part, because the node sees its enable fall before those cycles. The emptying that the
 disable starts clears the transmit FIFO, so the tester loses only that word.
 
+Run of one domain tests
+-----------------------
+
+The groups of ``dv/top/test_domain.py`` run on the small build, the reference CUT, the
+sweep builds ``eight_domains`` and ``two_cells``, and ``large_domains``. Every run of
+``D`` is checked against the model and against the entry and exit tables of the
+specification, with the mission twin compared in every cycle and every bound checker
+attached. ``large_domains`` has the large build's channels, ring and MISR widths,
+sessions, memories and domain tables with 64 chains of up to 96 cells, and domains of 96,
+84, 72 and 60 cells (``DOMAIN_CHAIN_LEN``). These tests were added to the groups listed
+under Test suites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``BridgeRetryTest``
+     - a run of ``D`` started over APB whose reset controller withholds ``rst_ack``, an ABORT through the bridge before the handshake timeout that is ignored, the timeout with ``D`` stopped and isolated and ``STATUS`` in state 7, and the ABORT key through the bridge as the retry, taken between Update-DR and the end of the access, then the exit of ``D`` and the fourth invariant up to idle
+   * - ``EntryAbortTest``
+     - the ABORT key taken at each edge from the third after START to the scan-on step, each run ending in its check with the chip untouched or leaving after its entry through the exit of ``D``, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
+   * - ``EntryTapResetTest``
+     - a TAP reset of a TAP-started run of ``D`` pulled at each edge from the START edge to one edge past the scan-on step, with the same checks
+   * - ``DomainStatusTest``
+     - ``STATUS`` read back to back through the entry and the exit of runs of both domains at three read phases: state 2 at the isolate and close steps, 7 while ``rst_req`` waits for ``rst_ack``, 8 from the release to the unisolate step, 0 when idle, and the scope, ``D``, test mode and ``rst_req`` bits
+   * - ``DomainStreamTest``
+     - a whole-chip stream run entering at ``T0``, and a run of ``D`` in pin mode and in stream mode with the node off and on, the stream runs isolating at ``T0`` and shifting two edges later than the whole-chip stream run, with the signatures, scan data and pattern period of pin mode
+   * - ``DomainStreamRefusalTest``
+     - every refusal of ``DomainRefusalTest`` in stream mode with the same code, and code 25 before code 19
+   * - ``DomainLengthTest``
+     - on ``large_domains``, a run of one domain of each length at ``DIV`` 2 and of the shortest at ``DIV`` 8, each pattern period ``L_D * DIV + WN`` within ``(L_D + 4) * DIV``, and the last signature equal to the model's
+
+The specification gives the edge ``E`` of the isolate step but not the last edge of the
+configuration check, so a key taken at ``E`` - 2 or ``E`` - 1 may end the run either way.
+A key taken earlier must end it in the check, and a later one must let the entry finish.
+The RTL ends the run in the check up to ``E`` - 3. The TAP reset level reaches the
+sequencer through a flop and a two-flop synchronizer, so a TAP reset pulled after edge
+``T`` is treated as a key taken at any edge from ``T`` to ``T`` + 3. A read of ``STATUS``
+that completes at edge ``c`` is checked against the state after edge ``c`` - 2 and after
+``c`` - 1, and only where the two agree. The first two edges of the check are reached by
+the TAP reset only, because a second APB write cannot follow START sooner.
+
 Parallel runs
 -------------
 
@@ -673,6 +715,9 @@ the regress groups:
    * - ``reference_long`` (``test_top.py``)
      - ``reference_cut``
      - its build is compiled for this group alone (about 290 s of CPU time with the run), and the small build checks the same interval signatures
+   * - ``large_domains`` (``test_domain.py``)
+     - ``large_domains``
+     - its build is compiled for this group alone (710 s of CPU time at ``-O0``), and ``eight_domains`` checks the pattern period of unequal domains in CI
 
 Without these groups ``make test`` still reaches every line, every cover point and the
 same branches, all but the two named under Results. The re-run's ``cut_si`` comparison

@@ -1987,4 +1987,5 @@ class DomainLengthTest(DomainPeriodTest):
         lengths = self.tables["DOMAIN_CHAIN_LEN"]
         domains = self.domains_with_chains()
         picked = sorted({lengths[domain]: domain for domain in domains}.values())
-        return [(domain, 0) for domain in picked] + [(picked[-1], 2)]
+        shortest = min(picked, key=lambda domain: lengths[domain])
+        return [(domain, 0) for domain in picked] + [(shortest, 2)]
