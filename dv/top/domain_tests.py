@@ -910,9 +910,9 @@ class ChipRetryTest(DomainBase):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class BridgeRetryTest(DomainBase, JtagTest):
-    """A run of D started over APB whose reset controller withholds rst_ack, an early ABORT
-    through the bridge that is ignored, the handshake timeout and the ABORT key through the
-    bridge as the retry."""
+    """A run of D started over APB whose reset controller withholds rst_ack, with two
+    handshake timeouts, each followed by the ABORT key through the bridge as the retry. An
+    ABORT before each timeout is ignored."""
 
     async def jtag_scenario(self):
         dut = cocotb.top
@@ -935,18 +935,59 @@ class BridgeRetryTest(DomainBase, JtagTest):
                                      self.run_cycles(run, self.padded(sessions)))
         self.progress(f"{label}: rst_req high at edge {request}, rst_ack withheld")
 
-        # Send ABORT through the bridge before the timeout and expect it ignored
+        # Send ABORT through the bridge before the first timeout and expect it ignored
         early = await self.bridge_write(regs.CTRL, regs.ABORT_KEY, label="early ABORT")
         self.expect(early.status == STATUS_DONE,
                     f"{label}: ABORT through the bridge before the timeout ended "
                     f"{early.status_name}")
-        await wait_cycles(8)
-        self.expect(not cut["rst_req"].changes(edge_time(request + 1)),
-                    f"{label}: rst_req changed after an ABORT before the timeout")
-        self.progress(f"{label}: ABORT through the bridge ignored before the timeout, edge "
-                      f"{current_cycle()}")
+        await self.expect_request_held(request, label, "an ABORT through the bridge")
 
-        # Wait for the timeout and check the stopped, isolated domain
+        # Time out twice, the second time in the wait that the first retry restarts
+        taken = []
+        for attempt in range(2):
+            await self.expect_timeout(domain, request, f"{label}, timeout {attempt}")
+            if attempt:
+                answering = cocotb.start_soon(self.answer_after_fall(responder))
+            taken.append(await self.bridge_retry(request, f"{label}, retry {attempt}"))
+            if attempt:
+                break
+
+            # Send ABORT over APB in the new wait before its timeout and expect it ignored
+            request = await cut.wait_for("rst_req", lambda value: value == 1, 40)
+            early = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+            self.expect(not early.pslverr, f"{label}: ABORT in the restarted wait got PSLVERR")
+            await self.expect_request_held(request, label, "an ABORT in the restarted wait")
+        await self.wait_domain_idle(domain, 800, label)
+        answering.kill()
+
+        # Check the run, both retries and the fourth invariant up to idle
+        counts = self.check_twin_run(domain, label)
+        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
+        dplan.retry_edges = [edge for edge in taken if edge is not None]
+        report = await self.finish_domain(dplan, label)
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the run, expected bit 5 and done")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
+        # Expect D back through its own reset and equal to the twin
+        resets = responder.reset_domains
+        self.expect(resets[-1:] == [1 << domain], f"{label}: the reset controller reset "
+                                                  f"domains {resets[-1:]}, expected {1 << domain:#x}")
+        await self.twin_settled(f"{label}, after the exit")
+        self.progress(f"{label}: retries taken at edges {taken}, idle at {report.idle_edge}, "
+                      f"twin differences {counts}")
+
+    async def expect_request_held(self, request, label, what):
+        await wait_cycles(8)
+        self.expect(not self.env.cut["rst_req"].changes(edge_time(request + 1)),
+                    f"{label}: rst_req changed after {what}")
+        self.progress(f"{label}: {what} ignored, edge {current_cycle()}")
+
+    async def expect_timeout(self, domain, request, label):
+        """Wait out the handshake timeout from the request at edge request and check the
+        stopped, isolated domain."""
+        cut = self.env.cut
         await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
         sticky = await self.regs.read(regs.STICKY)
         self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
@@ -954,22 +995,22 @@ class BridgeRetryTest(DomainBase, JtagTest):
         status = await self.regs.read(regs.STATUS)
         state = (status >> 8) & 0xF
         self.expect(status & regs.STATUS_BUSY and status & STATUS_SCOPE and state == 7,
-                    f"{label}: STATUS {status:#x} after the timeout, expected busy, scope 1 "
-                    "and state 7 (request)")
+                    f"{label}: STATUS {status:#x}, expected busy, scope 1 and state 7 (request)")
         self.expect(cut.pulses(domain, request, current_cycle()) == [],
                     f"{label}: cut_clk[{domain}] pulsed while waiting for rst_ack")
         self.expect(bit(cut["cut_iso"].value, domain) == 1
                     and bit(cut["cut_domain_test"].value, domain) == 1,
                     f"{label}: domain {domain} left isolation or test mode without rst_ack")
 
-        # Answer the request that the retry raises again, not the one that timed out
-        async def answer_after_fall():
-            await FallingEdge(dut.rst_req)
-            responder.answer()
+    async def answer_after_fall(self, responder):
+        """Answer the request that the retry raises again, not the one that timed out."""
+        await FallingEdge(cocotb.top.rst_req)
+        responder.answer()
 
-        answering = cocotb.start_soon(answer_after_fall())
-
-        # Retry with the ABORT key through the bridge
+    async def bridge_retry(self, request, label):
+        """The ABORT key through the bridge; returns the edge K at which the register file
+        took it, from the fall of rst_req at K + 1 between Update-DR and the end of the
+        access."""
         holder = {}
 
         def note(first, bits):
@@ -982,34 +1023,14 @@ class BridgeRetryTest(DomainBase, JtagTest):
         update_edge = holder["update"] // CLOCK_PERIOD_PS
         end_edge = (holder["update"] + BOUND_EDGES * self.driver.clock.period_ps) \
             // CLOCK_PERIOD_PS + 1
-        await self.wait_domain_idle(domain, 800, label)
-        answering.kill()
-
-        # Take K from the fall of rst_req, which must lie between Update-DR and the end of
-        # the access
         falls = [t // CLOCK_PERIOD_PS for t, _, new in
-                 cut["rst_req"].changes(edge_time(request + 1)) if not new]
+                 self.env.cut["rst_req"].changes(edge_time(request + 1)) if not new]
         taken = falls[0] - 1 if falls else None
         self.expect(taken is not None and update_edge < taken < end_edge,
                     f"{label}: rst_req fell at {falls[:1]}, the bridge access ran from "
                     f"Update-DR at edge {update_edge} to edge {end_edge}")
-        counts = self.check_twin_run(domain, label)
-        dplan = self.domain_plan(domain, run, self.padded(sessions), result, start_edge)
-        dplan.retry_edges = [taken] if taken is not None else []
-        report = await self.finish_domain(dplan, label)
-        sticky = await self.regs.read(regs.STICKY)
-        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and sticky & regs.STICKY_DONE,
-                    f"{label}: STICKY {sticky:#x} after the run, expected bit 5 and done")
-        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
-
-        # Expect D back through its own reset and equal to the twin
-        resets = responder.reset_domains
-        self.expect(resets[-1:] == [1 << domain], f"{label}: the reset controller reset "
-                                                  f"domains {resets[-1:]}, expected {1 << domain:#x}")
-        await self.twin_settled(f"{label}, after the exit")
-        self.progress(f"{label}: retry taken at edge {taken} between Update-DR at "
-                      f"{update_edge} and {end_edge}, idle at {report.idle_edge}, twin "
-                      f"differences {counts}")
+        self.progress(f"{label}: taken at edge {taken}, Update-DR at edge {update_edge}")
+        return taken
 
 
 # Abort, timeout and resets
