@@ -52,7 +52,7 @@ Test suites
    * - ``dv/cut``
      - fixtures against their Python references, kyupy against four-state Icarus, the isolation, per-domain resets and mission workload of the reference CUT in Icarus
    * - ``dv/top/test_domain.py``, ``dv/top/test_domain_tables.py``
-     - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes and through the bridge, abort, timeout, TAP reset, ``rst_n``, aborts and resets at each edge of the check and the entry, the sequencer states in ``STATUS``, stream mode, refusals 25 to 28 in both modes, APB traffic, the first access after each reset, the pattern period of eight domains, runs of unequal domains on the large build's sizes (listed below); legal and illegal domain tables at elaboration
+     - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes and through the bridge, abort, timeout, TAP reset, ``rst_n``, aborts and resets at each edge of the check and the entry, the sequencer states in ``STATUS``, stream mode, refusals 25 to 28 in both modes, APB traffic, the first access after each reset, the pattern period of eight domains, runs of unequal domains on the large build's sizes and runs on the large build (listed below); legal and illegal domain tables at elaboration
    * - ``dv/syn``
      - the port delay reader of the layout check and the synthesis report against every delay form
    * - ``dv/top/test_twin.py``
@@ -648,7 +648,8 @@ Run of one domain tests
 -----------------------
 
 The groups of ``dv/top/test_domain.py`` run on the small build, the reference CUT, the
-sweep builds ``eight_domains`` and ``two_cells``, and ``large_domains``. Every run of
+sweep builds ``eight_domains`` and ``two_cells``, ``large_domains`` and the ``large``
+build. Every run of
 ``D`` is checked against the model and against the entry and exit tables of the
 specification, with the mission twin compared in every cycle and every bound checker
 attached. ``large_domains`` has the large build's channels, ring and MISR widths,
@@ -675,6 +676,8 @@ under Test suites.
      - every refusal of ``DomainRefusalTest`` in stream mode with the same code, and code 25 before code 19
    * - ``DomainLengthTest``
      - on ``large_domains``, a run of one domain of each length at ``DIV`` 2 and of the shortest at ``DIV`` 8, each pattern period ``L_D * DIV + WN`` within ``(L_D + 4) * DIV``, and the last signature equal to the model's
+   * - ``DomainLargeRunTest``
+     - on the ``large`` build itself, runs of domains 3 and 6 at ``L_D`` = 1024 with the same checks
 
 The specification gives the edge ``E`` of the isolate step but not the last edge of the
 configuration check, so a key taken at ``E`` - 2 or ``E`` - 1 may end the run either way.
@@ -718,6 +721,9 @@ the regress groups:
    * - ``large_domains`` (``test_domain.py``)
      - ``large_domains``
      - its build is compiled for this group alone (710 s of CPU time at ``-O0``), and ``eight_domains`` checks the pattern period of unequal domains in CI
+   * - ``large_runs`` (``test_domain.py``)
+     - ``large``
+     - it needs the ``large`` compile (781 s of CPU time at ``-O0``), and its two runs take 509 s of CPU time
 
 Without these groups ``make test`` still reaches every line, every cover point and the
 same branches, all but the two named under Results. The re-run's ``cut_si`` comparison

@@ -2010,3 +2010,11 @@ class DomainLengthTest(DomainPeriodTest):
         picked = sorted({lengths[domain]: domain for domain in domains}.values())
         shortest = min(picked, key=lambda domain: lengths[domain])
         return [(domain, 0) for domain in picked] + [(shortest, 2)]
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class DomainLargeRunTest(DomainPeriodTest):
+    """Runs of two domains on the large build, whose every L_D is 1024."""
+
+    def cases(self):
+        return [(3, 0), (6, 0)]

@@ -28,11 +28,12 @@ GROUPS = {
     "small_stream": ("small", ["DomainStreamTest", "DomainStreamRefusalTest"]),
     "two_cells": ("two_cells", ["DomainRunTest"]),
     "large_domains": ("large_domains", ["DomainLengthTest"]),
+    "large_runs": ("large", ["DomainLargeRunTest"]),
 }
 
 # Groups that run in make regress only, because they need a build of their own that takes
 # long to compile
-REGRESS_GROUPS = {"large_domains"}
+REGRESS_GROUPS = {"large_domains", "large_runs"}
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}
