@@ -665,7 +665,7 @@ under Test suites.
    * - ``BridgeRetryTest``
      - a run of ``D`` started over APB whose reset controller withholds ``rst_ack`` through two handshake timeouts, each with ``D`` stopped and isolated and ``STATUS`` in state 7 and each followed by the ABORT key through the bridge as the retry, taken between Update-DR and the end of the access. An ABORT through the bridge before the first timeout and one over APB before the second, in the wait that the first retry restarts, are ignored. The exit of ``D`` and the fourth invariant are checked up to idle
    * - ``EntryAbortTest``
-     - the ABORT key taken at each edge from the third after START to the scan-on step, each run ending in its check with the chip untouched or leaving after its entry through the exit of ``D``, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
+     - the ABORT key taken at each edge from the first that a second APB write reaches after START to the scan-on step, each run ending in its check with the chip untouched or leaving after its entry through the exit of ``D``, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
    * - ``EntryTapResetTest``
      - a TAP reset of a TAP-started run of ``D`` pulled at each edge from the START edge to one edge past the scan-on step, with the same checks
    * - ``DomainStatusTest``

@@ -1256,9 +1256,11 @@ class EntryBase(DomainBase):
     """Runs of D with a long lead-in, all on the same seeds, each ended in its check or its
     entry. E is taken from a run that goes to its end."""
 
+    def build_phase(self):
+        super().build_phase()
+        self.fixed_seeds = self.random_seeds()
+
     def setup(self, domain):
-        if not hasattr(self, "fixed_seeds"):
-            self.fixed_seeds = self.random_seeds()
         sessions = [self.domain_session(domain, patterns=2, pulse_count=[2] * 8,
                                         pulse_start=[1] * 8)]
         run = self.domain_run(domain, sessions, seeds=list(self.fixed_seeds), se_pre=6,
@@ -1276,7 +1278,7 @@ class EntryBase(DomainBase):
     async def reference(self, domain):
         """Run D to its end and return E - R, from the START edge R to the isolate edge E, and
         the edge of D's first shift pulse after E."""
-        run, sessions = self.setup(domain)
+        _, sessions = self.setup(domain)
         label = f"reference run of domain {domain}"
         _, _, report = await self.run_domain(domain, sessions, label, se_pre=6, se_post=6,
                                              seeds=list(self.fixed_seeds),
