@@ -972,8 +972,9 @@ class BridgeRetryTest(DomainBase, JtagTest):
 
         # Expect D back through its own reset and equal to the twin
         resets = responder.reset_domains
-        self.expect(resets[-1:] == [1 << domain], f"{label}: the reset controller reset "
-                                                  f"domains {resets[-1:]}, expected {1 << domain:#x}")
+        self.expect(resets[-1:] == [1 << domain],
+                    f"{label}: the reset controller reset domains {resets[-1:]}, expected "
+                    f"{1 << domain:#x}")
         await self.twin_settled(f"{label}, after the exit")
         self.progress(f"{label}: retries taken at edges {taken}, idle at {report.idle_edge}, "
                       f"twin differences {counts}")
