@@ -649,13 +649,13 @@ Run of one domain tests
 
 The groups of ``dv/top/test_domain.py`` run on the small build, the reference CUT, the
 sweep builds ``eight_domains`` and ``two_cells``, ``large_domains`` and the ``large``
-build. Every run of
-``D`` is checked against the model and against the entry and exit tables of the
-specification, with the mission twin compared in every cycle and every bound checker
-attached. ``large_domains`` has the large build's channels, ring and MISR widths,
-sessions, memories and domain tables with 64 chains of up to 96 cells, and domains of 96,
-84, 72 and 60 cells (``DOMAIN_CHAIN_LEN``). These tests were added to the groups listed
-under Test suites.
+build. Every run of ``D`` is checked against the model and against the entry and exit
+tables of the specification, with the mission twin compared in every cycle and every
+bound checker attached. ``large_domains`` has the large build's channels, ring and MISR
+widths, sessions, memories and domain tables with 64 chains of up to 96 cells, and
+domains of 96, 84, 72 and 60 cells (``DOMAIN_CHAIN_LEN``). The table lists the tests of
+the handshake retry through the bridge, the aborts in the check and the entry, the
+``STATUS`` states, stream mode and the large builds.
 
 .. list-table::
    :header-rows: 1
