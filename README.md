@@ -292,10 +292,12 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 40 of 40 pass | `make test` (`dv/top/test_stream.py`) |
 | Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
 | Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
-| Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in 12 groups of `dv/top/test_domain.py` | `make test` (`dv/top/test_domain.py`) |
+| Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in 16 groups of `dv/top/test_domain.py` | `make test` (`dv/top/test_domain.py`) |
 | Mission twin during and after runs of one domain (reference CUT and small build, domain 1 of the reference CUT resetting synchronously) | every flop of every other domain equal to the twin in every cycle of the run, every flop of every domain equal after the exit | met | `make test` (`SyncExitTest`, `DomainRunTest`, `dv/top/test_twin.py`) |
 | Pattern period of a run of each of eight domains with longest chains of 64, 56, 48 and 40 cells, `DIV` 2 and 4 | `L_D * DIV + WN`, at most 4 shift cycles beyond `L_D` | met for every domain | `make test` (`DomainPeriodTest`) |
-| Handshake retry after a withheld `rst_ack`, run of one domain and whole chip | idle through the reset, the other domains untouched | met | `make test` (`HandshakeRetryTest`, `ChipRetryTest`) |
+| Handshake retry after a withheld `rst_ack`, run of one domain (also twice through the TAP bridge) and whole chip | idle through the reset, the other domains untouched | met | `make test` (`HandshakeRetryTest`, `ChipRetryTest`, `BridgeRetryTest`) |
+| Aborts, TAP resets and `rst_n` at each edge of the check and the entry of a run of one domain, `STATUS` states of the entry and exit, and runs of one domain in stream mode | outcome and outputs as specified, stream results equal to pin mode, every refusal code unchanged | met | `make test` (`EntryAbortTest`, `EntryTapResetTest`, `DomainStatusTest`, `DomainStreamTest`, `DomainStreamRefusalTest`) |
+| Runs of one domain on the large build's sizes (`DOMAIN_CHAIN_LEN` 96, 84, 72, 60) and on the large build itself (1,024) | period `L_D * DIV + WN` within `(L_D + 4) * DIV`, signatures equal to the model | met: 195, 171, 147 and 123 cycles at `DIV` 2, 486 at `DIV` 8 for 60 cells, 2,051 at 1,024 | `make regress` (`DomainLengthTest`, `DomainLargeRunTest`) |
 | Other domains untouched from START to idle in a run of one domain, any abort, timeout and retry timing, 2 domains | proved | proved, unbounded (`abc pdr`), with planted faults F25 and F26 caught | `make formal` (`domain`) |
 | Fault classes of the specification's table, model, every algorithm and background | every claim holds | every claim holds | `make test` (`dv/model/test_mbist_faults.py`) |
 | Allocation rule against an optimal allocation, 8 rows of 8 bits, spares 1/1, 1/2, 2/1 | shortfalls listed in the specification | none at 1/1 up to 5 cells, 10.7% and 11.5% of repairable 5-cell maps missed at 1/2 and 2/1, none with whole lines | `BDF_MBIST_EXHAUSTIVE=1` on `dv/model/test_mbist_allocation.py` (a part in `make test`) |
@@ -441,12 +443,20 @@ limit and the APB reset rule were added, which add a few gates.
   before memory BIST did route whole (39,559 cells and the macro on a 1,443 x 1,443 um die,
   setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro inputs).
 - Runs of one domain are tested at the top level on the reference CUT (domains 0, 1 and
-  2), the small build, a one-domain sweep build and an eight-domain sweep build of 16
-  chains with unequal `DOMAIN_CHAIN_LEN` (`dv/top/test_domain.py`). The large build itself
-  runs no run of one domain, and neither does a stream-mode run, a retry through the TAP
-  bridge, or an abort that meets the configuration check or the entry of a run of one
-  domain. The sequencer states of the isolate and unisolate steps are not read from
-  `STATUS` in a test.
+  2), the small build, a one-domain sweep build, an eight-domain sweep build of 16 chains,
+  and `large_domains`, a build with the large build's widths, sessions, memories and
+  domain tables at 64 chains of up to 96 cells. The last two have unequal
+  `DOMAIN_CHAIN_LEN` (`dv/top/test_domain.py`). `large_domains` and two domains of the
+  large build itself, whose every `DOMAIN_CHAIN_LEN` is 1,024, run in `make regress` only,
+  because each needs a compile of over 10 CPU minutes. Stream-mode runs of one domain are
+  BIST runs on the one-die bench, with the node never in step.
+- The specification gives the edge `E` of the isolate step but not the last edge of the
+  configuration check, so the tests accept either outcome for an ABORT key taken at
+  `E` - 2 or `E` - 1 (the RTL lets the entry finish from `E` - 2 on). The first two edges
+  of the check are reached by a TAP reset only, because a second APB write cannot follow
+  START sooner. An abort in the check or the entry of a run of one domain has no cover
+  point of its own: the whole-chip points `cover_abort_in_check` and
+  `cover_abort_in_entry` do not tell the scopes apart.
 - In a run of domain 0 of the reference CUT, the isolation cells hold the configuration
   bus from the CPU at 0, so the chirp sequencer sees no configuration write and few of
   domain 0's cells change after the first capture pulse. Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
