@@ -125,6 +125,10 @@ module bdf_seq_cover (
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && (state_q == SEQ_DRAIN));
   cover_abort_in_fast_forward :
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && seq_ff_step);
+  cover_scope_abort_in_check :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_request && seq_scope && (state_q == SEQ_CHECK));
+  cover_scope_abort_in_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_request && seq_scope && (state_q == SEQ_ENTER));
   cover_abort_in_entry_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
       abort_request && (state_q == SEQ_CHECK) && stream_q && check_passed_q);

@@ -454,9 +454,7 @@ limit and the APB reset rule were added, which add a few gates.
   configuration check, so the tests accept either outcome for an ABORT key taken at
   `E` - 2 or `E` - 1 (the RTL lets the entry finish from `E` - 2 on). The first two edges
   of the check are reached by a TAP reset only, because a second APB write cannot follow
-  START sooner. An abort in the check or the entry of a run of one domain has no cover
-  point of its own: the whole-chip points `cover_abort_in_check` and
-  `cover_abort_in_entry` do not tell the scopes apart.
+  START sooner.
 - In a run of domain 0 of the reference CUT, the isolation cells hold the configuration
   bus from the CPU at 0, so the chirp sequencer sees no configuration write and few of
   domain 0's cells change after the first capture pulse. Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
