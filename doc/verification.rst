@@ -65,6 +65,8 @@ Test suites
      - timing engine and clock controller: pulse edges at every DIV, slot programs, stop points, mission pass-through
    * - ``dv/units/ssn_node``
      - stream node: field positions at every bus width, offset and packet length, sync, disable, reset, overrun, FIFO handshakes, listed below
+   * - ``dv/units/async_fifo``
+     - stream FIFO at the receive and transmit depths: order, drops while full, counts, emptying, resets of each side and of both, listed below
    * - ``dv/units/compactor``
      - compactor and MISR against the model's compactor and MISR: BIST and top-up unloads with every kind of mask, load 0, re-run and raw slices kept out, clears, ``rst_n`` during an unload
    * - ``dv/units/regfile``
@@ -668,6 +670,114 @@ The specification leaves some cycle timing open, and the testbench accepts the f
 that sees ``node_on`` high, for an out part that spans later bus cycles, is sent only in
 part, because the node sees its enable fall before those cycles. The emptying that the
 disable starts clears the transmit FIFO, so the tester loses only that word.
+
+Stream FIFO tests
+-----------------
+
+``dv/units/async_fifo`` tests ``bdf_async_fifo`` at the two depths of ``bdf_ssn``, 32
+words (``u_rx_fifo``) and 8 words (``u_tx_fifo``), both with a ``WIDTH`` of 4, in one
+harness (``tb_async_fifo``). Each FIFO has its own two clocks and two resets, and
+``bdf_async_fifo_checker`` is bound to both through
+``dv/units/async_fifo/bdf_async_fifo_bind.sv``. The scoreboard is written from the
+interface specification (Packetized streaming scan, FIFOs) and the microarchitecture
+(Streaming scan, FIFOs). Each side samples the outputs at the falling edge of its clock
+and drives its inputs for the next rising edge. Write valid and read take are random on
+fixed seeds, and a take is only made while ``rd_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Check
+   * - write
+     - a word offered with ``wr_full`` and ``wr_emptying`` low is accepted, ``wr_drop``
+       is high exactly when a word is offered with ``wr_full`` high and ``wr_emptying``
+       low, ``wr_full`` is high exactly when ``wr_free`` is 0, and ``wr_free`` plus the
+       words held never exceeds the depth
+   * - read
+     - while ``rd_valid`` is high, ``rd_data`` is the oldest word held and ``rd_count`` is
+       at least 1, ``rd_count`` never exceeds the words held, and ``rd_valid`` and
+       ``rd_count`` are low in reset and during an emptying
+   * - read
+     - a word is presented at every read edge at least 4 read cycles after its write edge
+       (or after the read side leaves reset), and a take at a count above one is
+       followed by the next word at the next edge
+   * - both, settled
+     - after both sides have been idle for 8 cycles of the slower clock, ``rd_count``
+       equals the words held, ``rd_valid`` is high exactly when a word is held, and
+       ``wr_free`` is the depth less the words held
+   * - emptying
+     - every word accepted before the write side shows ``wr_emptying`` is removed, every
+       later word comes out in order, the emptying ends only after the write side has
+       shown the request, and an emptying started with both sides out of reset ends
+       within 12 cycles of the slower clock
+
+Words are also offered to the write side while it is in reset. The scoreboard does not
+count them, so one that came out would show as a wrong word.
+
+Every test runs at each of the clock pairings below, and each clock restarts at a random
+phase whenever the pairing changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pairing
+     - Write period
+     - Read period
+   * - ``equal``
+     - 16.0 ns
+     - 16.0 ns
+   * - ``read_faster``
+     - 16.0 ns
+     - 10.0 ns
+   * - ``write_faster``
+     - 10.0 ns
+     - 16.0 ns
+   * - ``read_slower``
+     - 16.0 ns
+     - 41.0 ns
+   * - ``write_slower``
+     - 41.0 ns
+     - 16.0 ns
+   * - ``near_equal``
+     - 16.0 ns
+     - 16.2 ns
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``fifo_traffic``
+     - five mixes of write and take rates, both every cycle among them, each followed by
+       a settled check
+   * - ``fifo_full_and_empty``
+     - the read side stopped while words are offered well past full, after which exactly
+       the depth is held and every further word was dropped with ``wr_drop``, a drain to
+       empty, and traffic held near full and near empty
+   * - ``fifo_emptying``
+     - emptying started at random read edges in traffic, at full and at empty, and a second
+       start 1, 2, 3, 5 and 8 read cycles after the first while words are offered
+   * - ``fifo_resets``
+     - three rounds of a reset of both sides, asserted together in traffic and released
+       1 and 4, 4 and 1 or a random number of cycles apart, a reset of the read side
+       alone and a reset of the write side alone, with a word offered in the first write
+       cycle after each reset and an emptying started in the first read cycle after a
+       read-side reset
+
+The specification says that the FIFOs are empty after ``rst_n``, which resets both sides,
+but not what a reset of one side alone leaves behind. The testbench therefore has the
+read side empty the FIFO after a lone reset, in the first read cycle after a read-side
+reset and after or during a write-side reset. Until that emptying ends, the words held
+are left unchecked, and only the drop rule and an empty read side in reset and during the
+emptying are checked. The bound checker is held in reset until the write side shows the
+request (``u_check_gate`` in the binding file), because it numbers the words from a reset
+of both sides. Note that ``wr_free`` can exceed the depth in that time, which is harmless
+because every word accepted then is emptied.
+
+All four tests run in one simulation of about 9 s of CPU time, and the model takes about
+16 s of CPU time to build without C++ optimization. ``test_bdf_async_fifo_second_seed``
+runs them again at another Verilator seed.
 
 Register file tests
 -------------------
