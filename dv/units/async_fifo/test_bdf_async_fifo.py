@@ -111,9 +111,9 @@ class FifoBench:
         self.first_write = False
 
         # Traffic knobs
-        self.p_write = 0.0
-        self.p_take = 0.0
-        self.p_start = 0.0
+        self.write_rate = 0.0
+        self.take_rate = 0.0
+        self.start_rate = 0.0
 
         # Counts
         self.accepted = 0
@@ -210,7 +210,7 @@ class FifoBench:
             emptying = int(wr["wr_emptying"].value)
 
             # Offer a word, also while in reset, where it must not be taken
-            offer = first or self.wr_in_reset or self.rng.random() < self.p_write
+            offer = first or self.wr_in_reset or self.rng.random() < self.write_rate
             data = self.rng.getrandbits(WIDTH)
             wr["wr_valid"].value = int(offer)
             wr["wr_data"].value = data
@@ -310,10 +310,10 @@ class FifoBench:
 
             # Take or empty
             start = self.rd_start_now or (released and self.rd_start_after_release)
-            start = start or (not self.blind and self.rng.random() < self.p_start)
+            start = start or (not self.blind and self.rng.random() < self.start_rate)
             self.rd_start_now = False
             take = (not start and valid and not self.emptying and not self.blind and
-                    self.held() > 0 and self.rng.random() < self.p_take)
+                    self.held() > 0 and self.rng.random() < self.take_rate)
             rd["rd_take"].value = int(take)
             rd["rd_empty_start"].value = int(start)
             self.last_count = count
@@ -363,17 +363,17 @@ class FifoBench:
 
     # Scenario steps
 
-    async def traffic(self, cycles, p_write, p_take, p_start=0.0):
-        self.p_write = p_write
-        self.p_take = p_take
-        self.p_start = p_start
+    async def traffic(self, cycles, write_rate, take_rate, start_rate=0.0):
+        self.write_rate = write_rate
+        self.take_rate = take_rate
+        self.start_rate = start_rate
         await self.slow_cycles(cycles)
 
     async def settle(self):
         """Stop both sides, let every pointer cross and compare the counts exactly."""
-        self.p_write = 0.0
-        self.p_take = 0.0
-        self.p_start = 0.0
+        self.write_rate = 0.0
+        self.take_rate = 0.0
+        self.start_rate = 0.0
         await self.wait_for(lambda: not (self.emptying or self.blind or self.wr_in_reset or
                                          self.rd_in_reset), "the end of an emptying or reset")
         await self.slow_cycles(VISIBLE_CYCLES + 4)
@@ -393,10 +393,10 @@ class FifoBench:
     async def fill(self):
         """Stop the read side and offer words until well past full."""
         await self.settle()
-        self.p_take = 0.0
-        self.p_write = 1.0
+        self.take_rate = 0.0
+        self.write_rate = 1.0
         await self.slow_cycles(self.depth + 12)
-        self.p_write = 0.0
+        self.write_rate = 0.0
         held = await self.settle()
         if held != self.depth:
             self.error(f"held {held} words after filling, expected {self.depth}")
@@ -516,9 +516,9 @@ async def fifo_traffic(dut):
         for name, write_period, read_period in PAIRINGS:
             await bench.settle()
             await bench.set_clocks(write_period, read_period)
-            for p_write, p_take in ((0.5, 0.5), (0.9, 0.4), (0.3, 0.9), (1.0, 1.0),
+            for write_rate, take_rate in ((0.5, 0.5), (0.9, 0.4), (0.3, 0.9), (1.0, 1.0),
                                     (bench.rng.random(), bench.rng.random())):
-                await bench.traffic(120, p_write, p_take)
+                await bench.traffic(120, write_rate, take_rate)
                 await bench.settle()
             progress(f"{bench.name} {name}: {bench.accepted} accepted, {bench.taken} taken")
         bench.finish("fifo_traffic")
@@ -565,7 +565,7 @@ async def fifo_emptying(dut):
             await bench.set_clocks(write_period, read_period)
 
             # Start in mid-traffic at random edges
-            await bench.traffic(300, 0.7, 0.5, p_start=0.02)
+            await bench.traffic(300, 0.7, 0.5, start_rate=0.02)
             await bench.settle()
 
             # Start at full, then at empty
@@ -577,8 +577,8 @@ async def fifo_emptying(dut):
             await bench.wait_emptied()
 
             # Start back to back and during an emptying, with words offered throughout
-            bench.p_write = 0.8
-            bench.p_take = 0.5
+            bench.write_rate = 0.8
+            bench.take_rate = 0.5
             for gap in (1, 2, 3, 5, 8):
                 await bench.slow_cycles(6)
                 bench.rd_start_now = True
@@ -606,8 +606,8 @@ async def fifo_resets(dut):
             await bench.set_clocks(write_period, read_period)
             for round_index in range(3):
                 await bench.traffic(40, 0.7, 0.6)
-                bench.p_write = 0.7
-                bench.p_take = 0.6
+                bench.write_rate = 0.7
+                bench.take_rate = 0.6
 
                 # Both sides together, released in either order
                 write_cycles, read_cycles = bench.rng.randint(1, 5), bench.rng.randint(1, 5)
@@ -622,7 +622,7 @@ async def fifo_resets(dut):
 
                 # Read side alone
                 await bench.traffic(40, 0.8, 0.5)
-                bench.p_write = 0.8
+                bench.write_rate = 0.8
                 bench.step = f"{name}, read reset in round {round_index}"
                 await bench.reset_read(bench.rng.randint(1, 5))
                 await bench.traffic(40, 0.7, 0.6)
