@@ -437,9 +437,9 @@ Every row has a result. 34 rows are killed by their tests, four are proved equiv
 and waived. M14 survived every test until the diagnosis checker was added, and is now killed
 by it. Every row of the memory BIST draw (M31 to M40) is killed, so none of them needed
 a new test or a proof. Of the streaming draw (M41 to M50), M41 is killed by the
-two-die stream group ``StreamTopUpTest``, M42 and M43 by the stream node bench, M44, M46
-and M47 by the stream FIFO bench, M49 and M50 by the register file bench, and M45 and M48
-are proved equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
+two-die stream group ``stream_small_topup``, M42 and M43 by the stream node bench, M44,
+M46 and M47 by the stream FIFO bench, M49 and M50 by the register file bench, and M45 and
+M48 are proved equivalent. Of the draw over the units of the run of one domain (M51 to M60), seven rows
 are killed and M51, M56 and M58 are proved equivalent. The chosen row C01 is killed by
 the bound assertion that it was chosen for.
 
@@ -508,7 +508,7 @@ Twenty-two rows that a group of ``dv/top`` used to kill are now killed by a unit
 because each top-level row builds the whole block with its CUT. The rows of the register
 file (M03, M13, M16, M19, M20, M24, M25, M26, M29, M37, M49 and M50) run against
 ``dv/units/regfile``, the rows of the compactor and the MISR (M05, M22, M23, M27 and M28)
-against the ``c100_m16`` build of ``dv/units/compactor``, and the node rows M42 and M43
+against the ``c100_m16`` build of ``dv/units/compactor``, the node rows M42 and M43
 against the ``w8_c2`` build of ``dv/units/ssn_node``, and the FIFO rows M44, M46 and M47
 against ``dv/units/async_fifo``. Each row was run with ``run.py --ids`` against its former
 test and against its new one, one row at a time, on a shared eight-core machine with a
