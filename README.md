@@ -247,8 +247,8 @@ its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 | `make regress` | `make test` and the 5 regress tests, which add the `large`, `rerun_large` and `reference_cut` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
-runs the layout (107 min for the small build on six threads, while the reduced large
-build at its earlier sizes did not finish within 3 hours 45 minutes), `make gate` simulates the synthesized small netlist, and `make faults`,
+runs the layout (107 min for the small build and 70 min for the reduced large build,
+each on six threads), `make gate` simulates the synthesized small netlist, and `make faults`,
 `make toggle`, `make encoding` and `make testability` measure the targets on the
 reference CUT.
 
@@ -308,8 +308,8 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Top-level smoke test on the synthesized small netlist of this RTL, with no X on any output | passes | passes, 2 runs of 32,768 unload bits | `make gate` |
 | Small build with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations | 0 | 51,457 cells on a 1,725 x 1,725 um die, 51,064 signal nets routed and none unrouted, 0 router and 0 antenna violations, 107 min on six threads | `make pnr` |
 | Small build after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked | no negative slack | +1.17 ns / +0.19 ns, 254 ports checked, stream crossings at least +14.28 ns against their maximum delay, `cut_iso` +4.13 / +0.86 ns | `make pnr` |
-| Large build at reduced sizes (32 chains, golden RAM macro) with memory BIST and streaming scan routed whole, every net routed, router DRC violations | 0 | not measured, the layout did not finish: 67,214 cells and the macro on a 2,099 x 2,099 um die, no global routing overflow, 0 router violations after the detailed router's eighth iteration, and its antenna repair rounds (22 antenna violations at the first) still running when it was stopped for time | `make pnr PNR_BUILD=reduced` |
-| Large build at reduced sizes, worst setup / hold slack | no negative slack after routing | not measured after routing, +0.16 / +0.20 ns in the flow's timing after global routing | `make pnr PNR_BUILD=reduced` |
+| Large build at reduced sizes (16 chains of 1,024 cells, one session, one seed, two test points of each kind, two memories, golden RAM macro) with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations | 0 | 38,313 cells (42,902 after synthesis, whose buffers the floorplan removes) and the macro on a 1,426 x 1,426 um die, 38,092 signal nets routed and none unrouted, 0 router and 0 antenna violations, 70 min on six threads | `make pnr PNR_BUILD=reduced` |
+| Large build at reduced sizes after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked | no negative slack | +1.68 ns / +0.19 ns, 246 ports checked, golden RAM macro +10.24 / +0.24 ns, stream crossings at least +14.06 ns against their maximum delay, `cut_iso` +4.63 / +0.62 ns, `rst_domains` +9.25 / +0.71 ns | `make pnr PNR_BUILD=reduced` |
 
 The coverage headline runs three domains with three aligned capture pulses, every test
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
@@ -338,9 +338,10 @@ limit and the APB reset rule were added, which add a few gates.
   one session, one seed, two test points of each kind and two memories, with the 64-bit
   ring and MISR, 16 channels, 8 domains, 1024-cell chains, the golden RAM macro,
   `MBIST_PIPE` 2 and the stream ports), because the whole build has over 128,000 cells.
-  The reduced build synthesizes to 43,610 cells, of them 11,936 buffers that the
-  floorplan removes. No sizes that keep those features bring it under 40,000 with the
-  buffers (40,870 at the smallest), and no layout of it has been run.
+  The reduced build synthesizes to 42,902 cells, of them 11,802 buffers that the
+  floorplan removes, which leaves 38,313 after the layout. No sizes that keep those
+  features bring it under 40,000 cells with the buffers (40,870 at the smallest), so it
+  is laid out as it synthesizes.
 - The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. The whole large build is timed against them only before placement
@@ -410,8 +411,7 @@ limit and the APB reset rule were added, which add a few gates.
   repair must add. 37,083 of its 71,636 cells are buffers that the mapper inserted.
 - Before placement the large build shows -0.18 ns of `clk` hold slack into the golden
   RAM macro's data inputs (`make synth`), which the layout's hold repair removes in the
-  reduced large build (no negative hold slack after global routing, and +0.25 ns after
-  routing on the RTL before memory BIST).
+  reduced large build (+0.24 ns at the macro after routing, `make pnr PNR_BUILD=reduced`).
 - A transmit word that `bdf_ssn_node` takes at the last `ssn_clk` edge before its enable
   falls is sent only in part when its out part spans later bus cycles. The disable
   empties both FIFOs, so only that word is lost.
@@ -434,14 +434,7 @@ limit and the APB reset rule were added, which add a few gates.
   and the memory command bus is not compared with the model.
 - The maximum delay on the stream crossings between `clk` and `ssn_clk` and the
   constraints of `cut_iso`, `cut_domain_test` and `rst_domains` are timed after routing on
-  the small build only, and before placement on the large and reduced builds.
-- The reduced large build has not been laid out on this RTL or at its new sizes. Its
-  earlier attempt, at 32 chains, placed, built the clock tree and routed globally with no
-  overflow and no negative slack after global routing (setup +0.16 ns, hold +0.20 ns), and
-  its detailed router reached 0 violations, with its antenna repair rounds still running
-  when it was stopped for time after about 3 hours 45 minutes. The reduced large build
-  before memory BIST did route whole (39,559 cells and the macro on a 1,443 x 1,443 um die,
-  setup +1.36 ns, hold +0.19 ns, +0.25 ns of hold at the golden RAM macro inputs).
+  the small and reduced large builds, and before placement only on the whole large build.
 - Runs of one domain are tested at the top level on the reference CUT (domains 0, 1 and
   2), the small build, a one-domain sweep build, an eight-domain sweep build of 16 chains,
   and `large_domains`, a build with the large build's widths, sessions, memories and
