@@ -54,8 +54,13 @@ module bdf_domain_checker #(
   ) |-> seq_scope == rf_run_scope && (!rf_run_scope || seq_scope_domain == rf_run_domain));
 
   a_scope_held_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      seq_busy && $past(seq_busy) |-> $stable(seq_scope) && $stable(seq_scope_domain));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) seq_busy && $past(
+      seq_busy
+  ) |-> $stable(
+      seq_scope
+  ) && $stable(
+      seq_scope_domain
+  ));
 
   a_scope_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
@@ -67,8 +72,7 @@ module bdf_domain_checker #(
       !seq_scope |-> cut_domain_test == {NUM_DOMAINS{cut_test_mode}});
 
   a_whole_chip_no_isolation :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      !seq_scope |-> cut_iso == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !seq_scope |-> cut_iso == '0);
 
   a_whole_chip_reset_all :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
@@ -76,13 +80,13 @@ module bdf_domain_checker #(
 
   // Chip test mode stays low in a run of one domain
   a_scope_no_chip_test :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      seq_scope |-> !cut_test_mode);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) seq_scope |-> !cut_test_mode);
 
   // Reset set held across the handshake
   a_reset_set_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-      rst_req || rst_ack |-> $stable(rst_domains));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) rst_req || rst_ack |-> $stable(
+      rst_domains
+  ));
 
   genvar domain;
   genvar point;
@@ -117,8 +121,7 @@ module bdf_domain_checker #(
 
       // The domain under test resets alone
       a_own_reset_alone :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-          own |-> rst_domains[domain]);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q) own |-> rst_domains[domain]);
 
       // Entry order: isolate, settle, close, then test mode
       a_own_test_isolated :
@@ -134,8 +137,11 @@ module bdf_domain_checker #(
       ));
 
       a_own_test_gate_closed :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-          own && $rose(cut_domain_test[domain]) |-> !$past(occ_enable[domain]));
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q) own && $rose(
+          cut_domain_test[domain]
+      ) |-> !$past(
+          occ_enable[domain]
+      ));
 
       // Clock stopped while the request waits with the domain in test
       a_own_clock_stopped_in_request :
@@ -148,16 +154,16 @@ module bdf_domain_checker #(
       a_own_unisolate_in_reset :
       assert property (@(posedge clk) disable iff (!rst_n || !armed_q) $fell(
           cut_iso[domain]
-      ) |-> rst_req && rst_ack && rst_domains[domain] && !cut_domain_test[domain] &&
-          !$past(
+      ) |-> rst_req && rst_ack && rst_domains[domain] && !cut_domain_test[domain] && !$past(
           cut_domain_test[domain], ISO_RELEASE_CYCLES
       ) && occ_enable[domain] && $past(
           occ_enable[domain], ISO_RELEASE_CYCLES
       ));
 
       a_own_request_after_unisolate :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed_q)
-          own && $fell(rst_req) && !cut_domain_test[domain] |-> !cut_iso[domain]);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_q) own && $fell(
+          rst_req
+      ) && !cut_domain_test[domain] |-> !cut_iso[domain]);
     end
 
     // Test points of every other domain stay off

@@ -60,7 +60,7 @@ module bdf_top_checker #(
   wire test_any = |cut_domain_test;
 
   // Remember a handshake timeout of this run, after which an ABORT retries the request
-  reg hs_seen_q;
+  reg  hs_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
