@@ -689,6 +689,35 @@ class DomainBase(BdfTest):
         if self.build.ref_cut:
             self.fixed_points = [(0xFFFF, 0xFFFF)] * 2
 
+    async def cold_reset(self, label, cycles=6):
+        """Pull rst_n and every functional reset, check the outputs at once and the domain
+        clocks during the reset, and release. Returns the reset and release edges."""
+        dut = cocotb.top
+        self.twin_enable(0)
+        dut.rst_n.value = 0
+        dut.func_rst_n.value = 0
+
+        # Expect every output at its reset value at once
+        await ReadOnly()
+        reset_edge = current_cycle()
+        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
+                     "cut_domain_test", "cut_iso", "rst_req", "irq", "chan_strobe", "PREADY",
+                     "PSLVERR", "PRDATA"):
+            value = read_value(getattr(dut, name))
+            self.expect(value == 0, f"{label}: {name} is {value:#x} while rst_n is low")
+        self.expect(read_value(dut.rst_domains) == self.all_domains(),
+                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} while rst_n is low")
+        self.mirror.reset()
+        self.env.scoreboard.mode = "idle"
+        await wait_cycles(cycles)
+        for d in range(self.params["NUM_DOMAINS"]):
+            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + cycles)
+            self.expect(pulses == list(range(reset_edge + 1, reset_edge + cycles + 1)),
+                        f"{label}: cut_clk[{d}] pulsed at {pulses} during reset")
+        dut.rst_n.value = 1
+        dut.func_rst_n.value = self.all_domains()
+        return reset_edge, current_cycle()
+
 
 # Runs of every domain
 
@@ -1116,7 +1145,6 @@ class DomainColdResetTest(DomainBase):
     end of each reset: rst_n, and the reset handshake of D."""
 
     async def scenario(self):
-        dut = cocotb.top
         domain = 1 % self.params["NUM_DOMAINS"]
         label = f"rst_n in a run of domain {domain}"
         sessions = [self.domain_session(domain, patterns=4)]
@@ -1130,30 +1158,7 @@ class DomainColdResetTest(DomainBase):
         counts = self.twin_counts()
         self.expect(not any(c for d, c in enumerate(counts) if d != domain),
                     f"{label}: twin differences {counts} before rst_n")
-        self.twin_enable(0)
-        dut.rst_n.value = 0
-        dut.func_rst_n.value = 0
-
-        # Expect every output at its reset value at once
-        await ReadOnly()
-        reset_edge = current_cycle()
-        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
-                     "cut_domain_test", "cut_iso", "rst_req", "irq", "chan_strobe", "PREADY",
-                     "PSLVERR", "PRDATA"):
-            value = read_value(getattr(dut, name))
-            self.expect(value == 0, f"{label}: {name} is {value:#x} while rst_n is low")
-        self.expect(read_value(dut.rst_domains) == self.all_domains(),
-                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} while rst_n is low")
-        self.mirror.reset()
-        self.env.scoreboard.mode = "idle"
-        await wait_cycles(6)
-        for d in range(self.params["NUM_DOMAINS"]):
-            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + 6)
-            self.expect(pulses == list(range(reset_edge + 1, reset_edge + 7)),
-                        f"{label}: cut_clk[{d}] pulsed at {pulses} during reset")
-        dut.rst_n.value = 1
-        dut.func_rst_n.value = self.all_domains()
-        release = current_cycle()
+        reset_edge, release = await self.cold_reset(label)
         dplan = DomainPlan(domain, self.plan(run, self.padded(sessions), None, start_edge,
                                              released=False), reset_edge=reset_edge)
         for message in self.domain_checker.check(dplan, reset_edge).errors:
@@ -1373,35 +1378,6 @@ class EntryBase(DomainBase):
                     f"{label}: cut_clk[{domain}] pulsed up to {pulses[-1:]} with gaps "
                     f"{sorted(set(expected) - set(pulses))[:4]}, expected every edge up to "
                     f"{expected[-1:]} and none after")
-
-    async def cold_reset(self, label, cycles=6):
-        """Pull rst_n and every functional reset, check the outputs at once and the domain
-        clocks during the reset, and release. Returns the reset and release edges."""
-        dut = cocotb.top
-        self.twin_enable(0)
-        dut.rst_n.value = 0
-        dut.func_rst_n.value = 0
-
-        # Expect every output at its reset value at once
-        await ReadOnly()
-        reset_edge = current_cycle()
-        for name in ("cut_se", "cut_si", "cut_test_mode", "cut_tp_ctrl_en", "cut_tp_obs_en",
-                     "cut_domain_test", "cut_iso", "rst_req", "irq", "chan_strobe", "PREADY",
-                     "PSLVERR", "PRDATA"):
-            value = read_value(getattr(dut, name))
-            self.expect(value == 0, f"{label}: {name} is {value:#x} while rst_n is low")
-        self.expect(read_value(dut.rst_domains) == self.all_domains(),
-                    f"{label}: rst_domains is {read_value(dut.rst_domains):#x} while rst_n is low")
-        self.mirror.reset()
-        self.env.scoreboard.mode = "idle"
-        await wait_cycles(cycles)
-        for d in range(self.params["NUM_DOMAINS"]):
-            pulses = self.env.cut.pulses(d, reset_edge + 1, reset_edge + cycles)
-            self.expect(pulses == list(range(reset_edge + 1, reset_edge + cycles + 1)),
-                        f"{label}: cut_clk[{d}] pulsed at {pulses} during reset")
-        dut.rst_n.value = 1
-        dut.func_rst_n.value = self.all_domains()
-        return reset_edge, current_cycle()
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
