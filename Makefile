@@ -29,6 +29,14 @@ VERILOG_FILES = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -n
 export TMPDIR := /tmp
 export BDF_BUILD_DIR := $(abspath $(BUILD_DIR))
 
+# Compile cache of the Verilator C++, in the build folder, off with BDF_CCACHE=0
+export CCACHE_DIR ?= $(BDF_BUILD_DIR)/ccache
+CCACHE := $(if $(filter 0,$(BDF_CCACHE)),,$(shell command -v ccache))
+CACHE_ZERO = [ -z "$(CCACHE)" ] || $(CCACHE) --zero-stats >/dev/null
+CACHE_STATS = [ -z "$(CCACHE)" ] || $(CCACHE) --print-stats | awk -F '\t' \
+	'/^(direct|preprocessed)_cache_hit\t/ {hits += $$2} /^cache_miss\t/ {misses = $$2} \
+	END {printf "$@: compile cache %d hits, %d misses\n", hits, misses}'
+
 # Parallel jobs of test, formal and mutants, one per core that make may use
 JOBS ?= $(shell nproc)
 TEST_JOBS ?= $(JOBS)
@@ -93,7 +101,9 @@ CI_TESTS := -m "not regress"
 
 test:
 	@echo "test: pytest over dv without the regress tests on $(TEST_JOBS) workers, build folder $(BDF_BUILD_DIR)"
+	@$(CACHE_ZERO)
 	$(PYTHON) -m pytest dv $(PYTEST_JOBS) $(CI_TESTS) --durations=60
+	@$(CACHE_STATS)
 
 # Whole suite before a release, outside ci
 regress:
@@ -173,7 +183,9 @@ gate:
 
 mutants:
 	@echo "mutants: ci rows of dv/mutants/mutants.csv and chosen.csv, build folder $(BDF_BUILD_DIR)"
+	@$(CACHE_ZERO)
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
+	@$(CACHE_STATS)
 	$(MAKE) --no-print-directory mutant-proofs
 
 # Equivalence proofs of the equivalent rows, also run by mutants

@@ -4,6 +4,7 @@ import hashlib
 import os
 import re
 import resource
+import shutil
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -35,6 +36,21 @@ UNOPTIMIZED_BUILD_ARGS = ["-CFLAGS", "-O0"]
 INTERPRETER_BIN = str(Path(sys.executable).parent)
 if os.environ.get("PATH", "").split(os.pathsep)[0] != INTERPRETER_BIN:
     os.environ["PATH"] = INTERPRETER_BIN + os.pathsep + os.environ.get("PATH", "")
+
+
+def use_compile_cache():
+    """Send the C++ compiles of Verilator's makefile through ccache, off with BDF_CCACHE=0.
+
+    The cache sits in the build folder unless CCACHE_DIR names another, so it works with
+    an empty HOME. The make of a model runs in its own folder with relative file names, so
+    the folder is left out of the hash and models built in different folders share entries.
+    """
+    if os.environ.get("BDF_CCACHE", "1") == "0" or shutil.which("ccache") is None:
+        return False
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(build_root() / "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    return os.environ["OBJCACHE"] == "ccache"
 
 
 def verilator_seed_for(*names):
@@ -191,6 +207,8 @@ def run_cocotb(
         test_args.append("--coverage-per-instance")
 
     # Build the model, or find it built by another test or worker
+    if simulator == "verilator":
+        use_compile_cache()
     configuration = dict(
         toplevel=toplevel, sources=[str(source) for source in sources],
         includes=[str(include) for include in includes], defines=dict(defines or {}),

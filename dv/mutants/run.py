@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -21,6 +22,9 @@ WAIVERS = REPO_ROOT / "dv" / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
 STATUSES = ("ci", "equivalent", "waived", "survived", "pending")
 CHOSEN_STATUSES = ("ci", "pending")
+
+# Rows start by the kind of their test, longest first, so that no long row starts last
+RUN_ORDER = ("dv/top/test_stream.py", "dv/top/", "dv/units/")
 
 # Only a failing cocotb test counts as a kill, which includes the cycle watchdogs of the
 # benches and the bound assertions. A build error or a crash outside the tests does not.
@@ -109,6 +113,38 @@ def verdict(returncode, report, build):
     return "survived", f"{len(cases)} test runs passed"
 
 
+def start_order(rows, test=None):
+    """Rows in the order they start, with the leading row of each later row's test.
+
+    The first row of every test starts first and compiles the model of that test without
+    help from the compile cache. The later rows of a test follow and find most of their
+    objects in the cache, because a mutant changes only a few files of the C++. Each part
+    runs the longest kind of test first.
+    """
+    def kind(row):
+        node = test or row["test"]
+        return next((index for index, prefix in enumerate(RUN_ORDER) if node.startswith(prefix)),
+                    len(RUN_ORDER))
+
+    leaders = {}
+    first, later = [], []
+    for row in rows:
+        node = test or row["test"]
+        (later if node in leaders else first).append(row)
+        leaders.setdefault(node, row["id"])
+    ordered = sorted(first, key=kind) + sorted(later, key=kind)
+    return [(row, None if row in first else leaders[test or row["test"]]) for row in ordered]
+
+
+def wait_for_model(leader, root, finished):
+    """Wait until the leading row of a test has built its model or finished."""
+    times = root / leader / "build" / "sim" / "times.log"
+    while not finished[leader].is_set():
+        if times.is_file() and "build ready" in times.read_text():
+            return
+        time.sleep(2)
+
+
 def run_row(row, root, timeout, test=None):
     folder = root / row["id"]
     selection = [] if test else ["-m", "not regress"]
@@ -125,9 +161,11 @@ def run_row(row, root, timeout, test=None):
     command = [sys.executable, "-m", "pytest", *test.split(), "-q", "-p", "no:cacheprovider",
                *selection, f"--junitxml={report}"]
     # Build the copies without coverage counters, which only the verdict would pay for, and
-    # without C++ optimization, because each copy is compiled for one run
+    # without C++ optimization, because each copy is compiled for one run. Every copy
+    # shares the compile cache of the build folder.
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"), BDF_COVERAGE="0",
-                       BDF_UNOPTIMIZED="1", PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp")
+                       BDF_UNOPTIMIZED="1", PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp",
+                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(root.parent / "ccache")))
     with (folder / "pytest.log").open("w") as log:
         process = subprocess.Popen(command, cwd=folder, env=environment, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
@@ -221,8 +259,21 @@ def main():
     root = Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve() / "mutants"
     print(f"[mutants] {len(rows)} rows, {args.jobs} at a time, in {root}", flush=True)
     started = time.monotonic()
+    finished = {row["id"]: threading.Event() for row in rows}
+
+    # Let a later row start its compile only once the leading row's objects are in the cache
+    def run_in_turn(entry):
+        row, leader = entry
+        if leader:
+            wait_for_model(leader, root, finished)
+        try:
+            return run_row(row, root, args.timeout, args.test)
+        finally:
+            finished[row["id"]].set()
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, root, args.timeout, args.test), rows))
+        done = pool.map(run_in_turn, start_order(rows, args.test))
+        results = sorted(done, key=lambda result: rows.index(result[0]))
 
     # Print the summary
     failed = 0

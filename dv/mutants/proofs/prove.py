@@ -110,6 +110,10 @@ PROOFS = {
 }
 
 
+# Proofs that start first, longest first, because M30 alone takes most of a two-core run
+START_FIRST = ("M30", "M56", "M01", "M51")
+
+
 def progress(message):
     print(f"[proofs] {message}", flush=True)
 
@@ -263,9 +267,12 @@ def main():
     root = Path(os.environ.get("BDF_BUILD_DIR", REPO_ROOT / "build")).resolve() / "mutants" / \
         "proofs"
     started = time.monotonic()
+    order = sorted(ids, key=lambda row_id: START_FIRST.index(row_id)
+                   if row_id in START_FIRST else len(START_FIRST))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row_id: (row_id, *prove(rows[row_id], PROOFS[row_id],
-                                                                root)), ids))
+        done = pool.map(lambda row_id: (row_id, *prove(rows[row_id], PROOFS[row_id], root)),
+                        order)
+        results = sorted(done, key=lambda result: ids.index(result[0]))
 
     # Print the summary
     failed = 0

@@ -206,7 +206,19 @@ the units divide the work. `sw/bdf_lbist_regs.h` is the register header for soft
 Run `bash .ci/run`. It creates `.venv` with the pinned Python packages of
 `dv/requirements.txt` and runs `make ci`. Verilator, slang, Yosys, SymbiYosys (`sby`),
 eqy, `yosys-abc`, Icarus Verilog and Verible must be on `PATH`. kyupy 0.0.6 needs
-Python 3.12 or newer, so the script uses Python 3.12.
+Python 3.12 or newer, so the script uses Python 3.12. Where `ccache` is missing, the
+script installs Debian's `ccache` package with `apt-get`. If that install fails, the run
+goes on without a compile cache and says so, and it then takes longer.
+
+The C++ that Verilator writes is compiled through `ccache` whenever it is on `PATH`. The
+cache is kept in `$BDF_BUILD_DIR/ccache`, so it works with an empty `HOME`, and
+`BDF_CCACHE=0` turns it off. `make test` and `make mutants` print the hits and misses of
+their compiles when they finish. The cache pays off most in `make mutants`, because a
+mutant changes only a few of the C++ files of its model. `dv/mutants/run.py` therefore
+starts the first row of every test first, longest kind of test first (stream, other top
+level, unit), and lets a later row of the same test start only once the first row has
+built its model. In `make test` the hits come from the Verilator runtime files, which
+every build compiles, and from the files that builds of one file list have in common.
 
 `make test`, `make formal` and `make mutants` run one job per core that `nproc` reports.
 `JOBS` sets another number for all three, and `TEST_JOBS`, `FORMAL_JOBS`, `MUTANT_JOBS` and
