@@ -162,10 +162,12 @@ def run_row(row, root, timeout, test=None):
                *selection, f"--junitxml={report}"]
     # Build the copies without coverage counters, which only the verdict would pay for, and
     # without C++ optimization, because each copy is compiled for one run. Every copy
-    # shares the compile cache of the build folder.
+    # shares the compile cache of the build folder. cocotb stops a simulation at its first
+    # failed test, because one failure decides the kill.
     environment = dict(os.environ, BDF_BUILD_DIR=str(folder / "build"), BDF_COVERAGE="0",
                        BDF_UNOPTIMIZED="1", PYTHONDONTWRITEBYTECODE="1", TMPDIR="/tmp",
-                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(root.parent / "ccache")))
+                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(root.parent / "ccache")),
+                       COCOTB_MAX_FAILURES="1")
     with (folder / "pytest.log").open("w") as log:
         process = subprocess.Popen(command, cwd=folder, env=environment, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
