@@ -217,8 +217,9 @@ their compiles when they finish. The cache pays off most in `make mutants`, beca
 mutant changes only a few of the C++ files of its model. `dv/mutants/run.py` therefore
 starts the first row of every test first, longest kind of test first (stream, other top
 level, unit), and lets a later row of the same test start only once the first row has
-built its model. In `make test` the hits come from the Verilator runtime files, which
-every build compiles, and from the files that builds of one file list have in common.
+built its model. Each mutant simulation also stops at its first failed cocotb test
+(`COCOTB_MAX_FAILURES=1`), because one failure decides the kill. In `make test` the hits
+come from the Verilator runtime files, which every build compiles again.
 
 `make test`, `make formal` and `make mutants` run one job per core that `nproc` reports.
 `JOBS` sets another number for all three, and `TEST_JOBS`, `FORMAL_JOBS`, `MUTANT_JOBS` and
@@ -232,13 +233,15 @@ document).
 `pytest.mark.regress`, so a new test file is in CI without further work. The regress
 tests are the `large` and `reference_long` groups of `dv/top/test_top.py`, the
 `large_repair` group of `dv/top/test_mbist.py` and the `rerun_large` group of
-`dv/top/test_rerun.py`, which between them need the compiles of the `large`,
-`rerun_large` and `reference_cut` builds. `make coverage`
+`dv/top/test_rerun.py`, which between them add the compiles of the `large` and
+`rerun_large` builds. The `reference_cut` build of `reference_long` is compiled in
+`make test` as well, for the runs of one domain and the mission twin. `make coverage`
 reads only the data that `make test` writes, and every mutant row's test runs in
 `make test`.
 
 Each build and simulation writes its wall-clock and CPU time to
-`$BDF_BUILD_DIR/sim/times.log`. The times below come from clean clones of this tree run
+`$BDF_BUILD_DIR/sim/times.log`. The times below were taken before the compile cache and
+the first-failure stop of the mutant runs. They come from clean clones of this tree run
 with an empty `HOME`, side by side on one eight-core machine: a two-core run pinned to
 cores 0 and 1 with `taskset`, and a six-core run pinned to the other six cores, which it
 shared with a layout run at the lowest priority. Each run of `make ci` stopped at
@@ -256,7 +259,7 @@ its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 | `make formal` | 16 SymbiYosys proofs of `dv/formal` | 4 min 27 s | 5 min 28 s |
 | `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 33 min 29 s for the rows (M15 before its text was mended), proofs not timed (4 min 29 s on six cores) | 15 min 12 s for the rows and 4 min 29 s for the proofs |
 | `.ci/run` | all of the above | about 113 min, by the figures above | about 58 min |
-| `make regress` | `make test` and the 5 regress tests, which add the `large`, `rerun_large` and `reference_cut` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
+| `make regress` | `make test` and the 5 regress tests, which add the `large` and `rerun_large` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (107 min for the small build on six threads, while the reduced large
