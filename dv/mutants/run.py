@@ -136,12 +136,18 @@ def start_order(rows, test=None):
     return [(row, None if row in first else leaders[test or row["test"]]) for row in ordered]
 
 
-def wait_for_model(leader, root, finished):
-    """Wait until the leading row of a test has built its model or finished."""
+def wait_for_model(leader, root, finished, since):
+    """Wait until the leading row of a test has built its model or finished.
+
+    A times.log older than since is left from an earlier run and does not count.
+    """
     times = root / leader / "build" / "sim" / "times.log"
     while not finished[leader].is_set():
-        if times.is_file() and "build ready" in times.read_text():
-            return
+        try:
+            if times.stat().st_mtime >= since and "build ready" in times.read_text():
+                return
+        except FileNotFoundError:
+            pass
         time.sleep(2)
 
 
@@ -262,12 +268,13 @@ def main():
     print(f"[mutants] {len(rows)} rows, {args.jobs} at a time, in {root}", flush=True)
     started = time.monotonic()
     finished = {row["id"]: threading.Event() for row in rows}
+    since = time.time()
 
     # Let a later row start its compile only once the leading row's objects are in the cache
     def run_in_turn(entry):
         row, leader = entry
         if leader:
-            wait_for_model(leader, root, finished)
+            wait_for_model(leader, root, finished, since)
         try:
             return run_row(row, root, args.timeout, args.test)
         finally:

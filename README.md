@@ -257,7 +257,7 @@ its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
 | `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 68 min 19 s | 31 min 44 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
 | `make formal` | 16 SymbiYosys proofs of `dv/formal` | 4 min 27 s | 5 min 28 s |
-| `make mutants` | the 50 killed rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 33 min 29 s for the rows (M15 before its text was mended), proofs not timed (4 min 29 s on six cores) | 15 min 12 s for the rows and 4 min 29 s for the proofs |
+| `make mutants` | the 49 `ci` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 33 min 29 s for the rows (M15 before its text was mended), proofs not timed (4 min 29 s on six cores) | 15 min 12 s for the rows and 4 min 29 s for the proofs |
 | `.ci/run` | all of the above | about 113 min, by the figures above | about 58 min |
 | `make regress` | `make test` and the 5 regress tests, which add the `large` and `rerun_large` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
 
