@@ -1079,11 +1079,13 @@ Every Verilator run starts from random values in every variable (``--x-assign un
 printed by the runner, so a failing run can be repeated. Each group of ``dv/top`` takes a
 seed derived from its name, so the groups start from different states. The
 ``small_second_seed`` group runs ``RegisterAccessTest``, ``BistRunTest`` and
-``MidSessionResetTest`` again at seed 2. ``InitialStateTest`` shows that the seed takes
-effect, because the golden RAM is not reset: its unwritten words must repeat under one
-seed and differ between two. The unit tests of ``dv/units`` run at seed 1, and
-``test_bdf_occ_second_seed`` and ``test_bdf_seq_second_seed`` run one build of each
-again at another seed.
+``MidSessionResetTest`` again at seed 2, in ``make regress`` only, because the groups
+of ``make test`` already run these tests on the same build from states of their own.
+``InitialStateTest`` shows that the seed takes effect, because the golden RAM is not
+reset: its unwritten words must repeat under one seed and differ between two. The unit
+tests of ``dv/units`` run at seed 1, and ``test_bdf_occ_second_seed`` and
+``test_bdf_seq_second_seed`` (the latter in ``make regress`` only, for the same reason)
+run one build of each again at another seed.
 
 Each module's copy of a port starts from its own random value, so a clock could rise and
 a reset could stay low without a falling edge at time zero. The testbench therefore holds

@@ -6,7 +6,7 @@ import time
 
 import numpy as np
 
-from dv.common.runner import run_cocotb
+from dv.common.runner import UNOPTIMIZED_BUILD_ARGS, run_cocotb
 from dv.model import cut_sim, regs
 from dv.targets import reference as ref
 from dv.top.builds import BUILDS, TOPLEVEL, X_HELD
@@ -100,9 +100,11 @@ def simulate(reference, runs, work):
     parameters = dict(build.hdl_parameters(), X_MODE=X_HELD, X_SEED=X_SRC_VALUE, COUNT_TOGGLES=1)
     if any(parameters[name] != value for name, value in ref.REFERENCE_PARAMS.items()):
         raise RuntimeError(f"the {BUILD_NAME} build is not the reference configuration")
+
+    # Compile without C++ optimization, because the run is short
     run_cocotb(TOPLEVEL, sources, "dv.targets.toggle_tests", includes=includes,
                parameters=parameters, defines=build.defines(), build_name=f"{TOPLEVEL}_toggle",
-               build_args=list(build.build_args),
+               build_args=list(build.build_args) + list(UNOPTIMIZED_BUILD_ARGS),
                plusargs=[f"+bdf_toggle_plan={plan_path}", f"+bdf_toggle_results={results_path}"])
     if not results_path.exists():
         raise RuntimeError("the simulation wrote no toggle results")

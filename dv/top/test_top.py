@@ -90,7 +90,7 @@ def marks_of(name):
 
 
 # Groups that run in make regress only
-REGRESS_GROUPS = ("large", "reference_long")
+REGRESS_GROUPS = ("large", "reference_long", "small_second_seed")
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}

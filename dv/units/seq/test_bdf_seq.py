@@ -1176,5 +1176,6 @@ def test_bdf_seq(build, **kwargs):
     )
 
 
+@pytest.mark.regress
 def test_bdf_seq_second_seed():
     test_bdf_seq("small", verilator_seed=590891723, run_name="second_seed")

@@ -231,13 +231,19 @@ document).
 `make regress` runs the whole suite, those included. Every release must pass
 `make regress` in full. A test runs in `make test` unless it carries
 `pytest.mark.regress`, so a new test file is in CI without further work. The regress
-tests are the `large` and `reference_long` groups of `dv/top/test_top.py`, the
-`large_repair` group of `dv/top/test_mbist.py` and the `rerun_large` group of
-`dv/top/test_rerun.py`, which between them add the compiles of the `large` and
-`rerun_large` builds. The `reference_cut` build of `reference_long` is compiled in
-`make test` as well, for the runs of one domain and the mission twin. `make coverage`
-reads only the data that `make test` writes, and every mutant row's test runs in
-`make test`.
+tests are these:
+
+| Test | Why it is left out of `make test` |
+| --- | --- |
+| `large` and `reference_long` groups of `dv/top/test_top.py` | the large build's compile, and 256 patterns on the reference CUT, whose intervals `make test` checks at fewer patterns |
+| `large_repair` group of `dv/top/test_mbist.py` | about 17 min of memory BIST on the `rerun_large` build |
+| `rerun_large` group of `dv/top/test_rerun.py` | the `rerun_large` compile |
+| `large_domains` and `large_runs` groups of `dv/top/test_domain.py` | a compile of over 10 CPU minutes each (`large_domains`, `large`) |
+| `small_second_seed` group of `dv/top/test_top.py`, `test_bdf_seq_second_seed` | each runs tests of `make test` again on the same build at another initial-state seed, where every group of `make test` already starts from a state of its own |
+
+The `reference_cut` build of `reference_long` is compiled in `make test` as well, for
+the runs of one domain and the mission twin. `make coverage` reads only the data that
+`make test` writes, and every mutant row's test runs in `make test`.
 
 Each build and simulation writes its wall-clock and CPU time to
 `$BDF_BUILD_DIR/sim/times.log`. The times below were taken before the compile cache and
