@@ -235,7 +235,7 @@ tests are these:
 
 | Test | Why it is left out of `make test` |
 | --- | --- |
-| `large` and `reference_long` groups of `dv/top/test_top.py` | the large build's compile, and 256 patterns on the reference CUT, whose intervals `make test` checks at fewer patterns |
+| `large` and `reference_long` groups of `dv/top/test_top.py` | the large build's compile, and a run of 256 patterns on the reference CUT (`LongRunTest`) |
 | `large_repair` group of `dv/top/test_mbist.py` | about 17 min of memory BIST on the `rerun_large` build |
 | `rerun_large` group of `dv/top/test_rerun.py` | the `rerun_large` compile |
 | `large_domains` and `large_runs` groups of `dv/top/test_domain.py` | a compile of over 10 CPU minutes each (`large_domains`, `large`) |
