@@ -44,6 +44,12 @@ pytest node, which is how you look for the narrowest test that kills a row. The 
 a row can name several pytest nodes separated by spaces. Each row leaves ``pytest.log``
 in its folder.
 
+``run.py`` starts the first row of each test first, the rows of two-die stream tests
+before those of other top-level tests and those before the unit benches, and lets a later
+row of the same test start only once the first row has built its model, so that the later
+row finds most of its C++ objects in the compile cache. Each simulation stops at its first
+failed cocotb test (``COCOTB_MAX_FAILURES=1``), because one failure decides the kill.
+
 The row's line is found by its old text. The ``occurrence`` column gives the line as the
 k-th of n lines with that text in the drawn file, so while the file still holds n such
 lines the k-th is taken, wherever edits have moved it. If the count has changed, the

@@ -955,6 +955,9 @@ the regress groups:
    * - ``large_runs`` (``test_domain.py``)
      - ``large``
      - it needs the ``large`` compile (781 s of CPU time at ``-O0``), and its two runs take 509 s of CPU time
+   * - ``small_second_seed`` (``test_top.py``)
+     - ``small``
+     - it runs ``RegisterAccessTest``, ``BistRunTest`` and ``MidSessionResetTest`` of ``make test`` again at another initial-state seed, where every group already starts from a seed of its own
 
 Without these groups ``make test`` still reaches every line, every cover point and the
 same branches, all but the two named under Results. The re-run's ``cut_si`` comparison
@@ -971,12 +974,19 @@ a worker is given the next one only when it is about to run out. The groups of
 ``make regress`` the large build and its long run are the longest chain of the suite). The other tests of ``dv/top`` follow, then those of
 ``dv/units``, ``dv/targets`` and ``dv/cut``, and the model tests fill the time that is left.
 
+``test_bdf_seq_second_seed`` of ``dv/units/seq`` is marked ``regress`` for the same
+reason as ``small_second_seed``.
+
 ``run_cocotb`` in ``dv/common/runner.py`` builds each configuration once, into
 ``$BDF_BUILD_DIR/sim/<simulator>/models/<build>-<digest>``. The digest covers the sources,
 include folders, parameters, defines and build options, so two test modules that use the
 same configuration (``test_top.py`` and ``test_jtag.py`` on the small build, for example)
 share one model. A lock file beside the folder lets one worker build while the others
-that need the model wait, and Verilator then finds the model up to date. Each simulation
+that need the model wait, and Verilator then finds the model up to date. When ``ccache``
+is on ``PATH``, the C++ of every model is compiled through it, with its cache in
+``$BDF_BUILD_DIR/ccache`` (``BDF_CCACHE=0`` turns it off). In ``make test`` the hits are
+mostly the Verilator runtime files, which every model compiles again, and in
+``make mutants`` most of the objects of a mutant's model. Each simulation
 runs in a folder of its own, ``sim/<simulator>/<module>/<build>/<run>``, and writes its
 coverage counters to ``coverage/<module>/<build>/<run>.dat``. The run name is the
 ``run_name`` argument, or the test names joined by ``+`` when it is not given. Two
