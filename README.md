@@ -246,26 +246,21 @@ the runs of one domain and the mission twin. `make coverage` reads only the data
 `make test` writes, and every mutant row's test runs in `make test`.
 
 Each build and simulation writes its wall-clock and CPU time to
-`$BDF_BUILD_DIR/sim/times.log`. The times below were taken before the compile cache and
-the first-failure stop of the mutant runs. They come from clean clones of this tree run
-with an empty `HOME`, side by side on one eight-core machine: a two-core run pinned to
-cores 0 and 1 with `taskset`, and a six-core run pinned to the other six cores, which it
-shared with a layout run at the lowest priority. Each run of `make ci` stopped at
-`make coverage`, because the report did not yet read the runs of one domain. That was
-mended in `dv/cover/report.py`, the report then passed on the six-core run's data, and
-`make coverage`, `make formal` and `make mutants` were run again in the same clones.
-M15 was reported as a line that is gone, because the formatter had re-aligned it, and
-its text was made to follow the line (`doc/mutants.rst`). It is killed in 64 s.
+`$BDF_BUILD_DIR/sim/times.log`. The times below come from clean clones of this tree run
+with an empty `HOME` and an empty compile cache, side by side on one eight-core machine:
+`.ci/run` pinned to cores 0 and 1 with `taskset`, and `.ci/run` and then `make regress`
+pinned to the other six cores. The `make regress` run shared the machine with the
+second half of the two-core run.
 
 | Target | What it runs | Two cores | Six cores |
 | --- | --- | --- | --- |
-| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 1 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
-| `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 68 min 19 s | 31 min 44 s |
+| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | under 1 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
+| `make test` | 763 model, table, fixture, unit and top-level tests with coverage counters | 56 min 14 s | 22 min 12 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
-| `make formal` | 16 SymbiYosys proofs of `dv/formal` | 4 min 27 s | 5 min 28 s |
-| `make mutants` | the 49 `ci` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows (`doc/mutants.rst`) | 33 min 29 s for the rows (M15 before its text was mended), proofs not timed (4 min 29 s on six cores) | 15 min 12 s for the rows and 4 min 29 s for the proofs |
-| `.ci/run` | all of the above | about 113 min, by the figures above | about 58 min |
-| `make regress` | `make test` and the 5 regress tests, which add the `large` and `rerun_large` compiles and about 17 min of memory BIST | not run in whole | not run in whole |
+| `make formal` | 16 SymbiYosys proofs of `dv/formal` | 8 min 24 s | 3 min 55 s |
+| `make mutants` | the 49 `ci` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (`doc/mutants.rst`) | 6 min 53 s for the rows and 3 min 53 s for the proofs | 3 min 34 s for the rows and 3 min 26 s for the proofs |
+| `.ci/run` | all of the above | 76 min 20 s | 34 min 15 s |
+| `make regress` | every test of `make test` and the 9 regress tests | not run | 772 passed in 31 min 56 s |
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (107 min for the small build and 70 min for the reduced large build,
@@ -487,10 +482,8 @@ limit and the APB reset rule were added, which add a few gates.
 - `syn/bdf_lbist.sdc` names bus ports with `[*]`, so a build with a single memory or a
   single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
   builds have neither.
-- `.ci/run` aims at half an hour on eight cores and must finish within 90 minutes on two.
-  Both are missed after three attempts to shorten the suite. On two cores `make test`
-  alone took 68 min 19 s, `make formal` 4 min 27 s and the mutant rows 33 min 29 s, so
-  the whole run comes to about 113 minutes with the proofs, which is close to the limit
-  of a two-core CI machine. On six cores beside a
-  layout the run took about 58 minutes. The compiles of the small builds for each mutant
-  row and the top-level groups of the `wide` and `small` builds take most of the time.
+- `.ci/run` aims at half an hour on eight idle cores. It has not been timed on an idle
+  eight-core machine. On six cores, beside a two-core run, it took 34 min 15 s, and on
+  two cores 76 min 20 s, within the 90-minute limit (Build and test). `make test` is most
+  of both, and its largest single cost is the compile of the `wide` build (about 670 s of
+  CPU time).
