@@ -254,7 +254,7 @@ second half of the two-core run.
 
 | Target | What it runs | Two cores | Six cores |
 | --- | --- | --- | --- |
-| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | under 1 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
+| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 2 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
 | `make test` | 763 model, table, fixture, unit and top-level tests with coverage counters | 56 min 14 s | 22 min 12 s |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
 | `make formal` | 16 SymbiYosys proofs of `dv/formal` | 8 min 24 s | 3 min 55 s |
@@ -485,5 +485,5 @@ limit and the APB reset rule were added, which add a few gates.
 - `.ci/run` aims at half an hour on eight idle cores. It has not been timed on an idle
   eight-core machine. On six cores, beside a two-core run, it took 34 min 15 s, and on
   two cores 76 min 20 s, within the 90-minute limit (Build and test). `make test` is most
-  of both, and its largest single cost is the compile of the `wide` build (about 670 s of
-  CPU time).
+  of both, and its largest single cost is the compile of the `wide` build (640 s of CPU time
+  in the two-core run).
