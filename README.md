@@ -290,7 +290,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
 | Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (515 of 515) / 99.5% (728 of 732), and 100.0% / 99.5% (724 of 728) for the small builds alone | `make coverage` |
-| Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 166 of 166 | `make coverage` |
+| Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 168 of 168 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 16 of 16 | `make formal` |
 | Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges | no hang | within 21 rounds of at most one tck and one clk period (1.64 us at the nominal clocks) | `make formal` (`bridge_settle`) |
 | Register file answer to a bridge access, with any APB traffic and golden prefetches at least 5 cycles apart | within 8 clk edges, as `bridge_settle` assumes | proved (7 edges is the exact bound) | `make formal` (`regfile_answer`) |
