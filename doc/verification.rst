@@ -1229,10 +1229,8 @@ Results
 -------
 
 ``make coverage`` gave these figures from the data that ``make test`` wrote in a
-clean-clone ``.ci/run`` on eight pytest-xdist workers, before streaming scan was added.
-They do not include the stream runs or the stream RTL, and have not been measured again
-since.
-The four-state builds run in Icarus and write no coverage data, so they are not merged.
+clean-clone ``.ci/run`` on six pytest-xdist workers. The four-state builds run in Icarus
+and write no coverage data, so they are not merged.
 
 .. list-table::
    :header-rows: 1
@@ -1243,89 +1241,94 @@ The four-state builds run in Icarus and write no coverage data, so they are not 
      - Branches
      - Target
    * - ``small``
-     - 63
-     - 100.0% (416 of 416)
-     - 99.7% (610 of 612)
+     - 99
+     - 100.0% (515 of 515)
+     - 99.5% (724 of 728)
      - 90%, met
    * - ``units``
-     - 25
-     - 97.9% (237 of 242)
-     - 98.1% (355 of 362)
+     - 36
+     - 99.7% (390 of 391)
+     - 99.0% (566 of 572)
      - none
-   * - ``large``
+   * - ``eight_domains``
      - 1
-     - 68.8% (286 of 416)
-     - 64.4% (397 of 616)
+     - 69.6% (358 of 514)
+     - 61.4% (446 of 726)
      - none
    * - ``long_chains``
      - 2
-     - 78.1% (325 of 416)
-     - 77.1% (472 of 612)
+     - 77.7% (400 of 515)
+     - 75.0% (546 of 728)
      - none
    * - ``middle``
      - 2
-     - 78.1% (325 of 416)
-     - 79.1% (484 of 612)
+     - 77.7% (400 of 515)
+     - 76.6% (558 of 728)
      - none
    * - ``narrow_ring``
      - 2
-     - 78.5% (325 of 414)
-     - 78.4% (478 of 610)
+     - 78.0% (400 of 513)
+     - 75.5% (548 of 726)
      - none
    * - ``reference``
      - 1
-     - 69.2% (288 of 416)
-     - 63.4% (388 of 612)
+     - 70.7% (364 of 515)
+     - 63.2% (460 of 728)
      - none
    * - ``reference_cut``
-     - 1
-     - 68.0% (283 of 416)
-     - 62.9% (385 of 612)
-     - none
-   * - ``rerun_large``
-     - 2
-     - 86.5% (360 of 416)
-     - 86.5% (533 of 616)
+     - 5
+     - 73.4% (378 of 515)
+     - 67.2% (489 of 728)
      - none
    * - ``rerun_odd_groups``
      - 2
-     - 86.7% (359 of 414)
-     - 85.9% (524 of 610)
+     - 84.4% (433 of 513)
+     - 82.4% (598 of 726)
      - none
    * - ``rerun_two_cells``
      - 1
-     - 74.9% (308 of 411)
-     - 66.2% (401 of 606)
+     - 74.7% (381 of 510)
+     - 65.1% (470 of 722)
+     - none
+   * - ``stream_mixed``
+     - 3
+     - 80.9% (416 of 514)
+     - 74.2% (542 of 730)
+     - none
+   * - ``stream_narrow``
+     - 2
+     - 79.4% (405 of 510)
+     - 73.0% (527 of 722)
      - none
    * - ``two_cells``
-     - 2
-     - 76.6% (315 of 411)
-     - 75.2% (456 of 606)
+     - 3
+     - 78.0% (398 of 510)
+     - 75.2% (543 of 722)
      - none
    * - ``wide``
      - 3
-     - 78.4% (326 of 416)
-     - 80.7% (497 of 616)
+     - 78.6% (405 of 515)
+     - 78.0% (571 of 732)
      - none
    * - ``all``
-     - 81
-     - 100.0% (416 of 416)
-     - 99.7% (614 of 616)
+     - 126
+     - 100.0% (515 of 515)
+     - 99.5% (728 of 732)
      - 90%, met
 
-The ``rerun_large`` row merges the re-run group with ``LargeRepairTest``, which added 39
-lines and 96 branches to the re-run group's 77.2% and 70.9%. It was taken from the data of
-those two groups alone with the merge of ``dv/cover/report.py``. The other rows come from
-the clean-clone run before ``LargeRepairTest`` was added, so ``all`` counts one run fewer.
+All 168 listed cover points were hit. Every line was reached, and four branches were
+missed. Each is counted and not excluded.
 
-All 123 listed cover points were hit, the nine diagnostic re-run points and the 33 memory
-BIST points included. Every
-line was reached, and the two missed branches are the re-read of a golden write step that a
-prefetch has stalled (``rtl/bdf_regfile_golden.v``), which is not expected to be
-reachable because writes are refused from START on and a prefetch only comes in a
-session, and the ``else`` of the start test in the idle step of ``rtl/bdf_seq_rerun.v``,
-which is not expected to be reachable either, because the sequencer enables the re-run
-steps only in the cycle after the start. Both are counted and not excluded.
+- The re-read of a golden write step that a prefetch has stalled
+  (``rtl/bdf_regfile_golden.v``) is not expected to be reachable, because writes are
+  refused from START on and a prefetch only comes in a session.
+- The ``else`` of the start test in the idle step of ``rtl/bdf_seq_rerun.v`` is not
+  expected to be reachable either, because the sequencer enables the re-run steps only in
+  the cycle after the start.
+- The settle count of the entry of a run of one domain (``rtl/bdf_seq.v``) never counts
+  down, because ``ISO_SETTLE_CYCLES`` is 2.
+- A handshake retry whose synchronized ``rst_ack`` is still high when the request falls
+  (``rtl/bdf_seq.v``) is produced by no test.
 
 The counters cost CPU time. Run from empty build folders with ``BDF_COVERAGE=0`` and
 ``1``, the unit benches took 409 s and 522 s of CPU time (28% more), the TAP tests 165 s
