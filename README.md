@@ -397,6 +397,11 @@ limit and the APB reset rule were added, which add a few gates.
   the X sources with random values. An abort during a re-run's capture window is tested
   in the sequencer unit bench only, and the re-run's `cut_si` comparison with the
   original run runs on the odd-groups and reduced large builds, not on the small build.
+- The specification says nothing about a reset of one side of a stream FIFO alone,
+  because `rst_n` resets both sides in the block. The FIFO unit bench
+  (`dv/units/async_fifo`) resets each side alone as well and accepts any held word until
+  the emptying that follows ends. After such a reset `wr_free` reads above the FIFO's
+  depth (up to 63 of 32 and 15 of 8) until that emptying copies the read pointer.
 - The specification bounds the receive FIFO's emptying after START only from above (12
   cycles), not from below. `StreamEmptyingTest` sends stale words written up to `S` + 5
   and relies on the request and its answer crossing three two-flop synchronizers before
