@@ -378,6 +378,10 @@ def in_golden_window(address):
     return GOLDEN_BASE <= (address & 0xFFFC) < MEM_BASE
 
 
+def in_mem_window(address):
+    return MEM_BASE <= (address & 0xFFFC) < STREAM_BASE
+
+
 def mem_window_address(memory, offset=0):
     return MEM_BASE + MEM_STRIDE * memory + offset
 

@@ -665,7 +665,7 @@ class RegisterMirror:
         addr &= 0xFFFC
         register = regs.lookup(addr, self.params)
         in_results = regs.RESULT_BASE <= addr < regs.SEED_BASE
-        in_windows = register is not None and regs.MEM_BASE <= addr < regs.STREAM_BASE
+        in_windows = register is not None and regs.in_mem_window(addr)
         if self.running and (addr in self.RUN_REGISTERS or in_results or in_windows):
             return None, 0
         if in_windows:
@@ -727,7 +727,7 @@ class RegisterMirror:
             return
         old = self.value(addr)[0] or 0
         value = ((old & ~mask) | (transfer.wdata & mask)) & register.writable
-        if regs.MEM_BASE <= addr < regs.STREAM_BASE:
+        if regs.in_mem_window(addr):
             memory, offset = divmod(addr - regs.MEM_BASE, regs.MEM_STRIDE)
             self.windows[memory][offset // 4] = value
             return
