@@ -46,11 +46,10 @@ def use_compile_cache():
     the folder is left out of the hash and models built in different folders share entries.
     """
     if os.environ.get("BDF_CCACHE", "1") == "0" or shutil.which("ccache") is None:
-        return False
+        return
     os.environ.setdefault("OBJCACHE", "ccache")
     os.environ.setdefault("CCACHE_DIR", str(build_root() / "ccache"))
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
-    return os.environ["OBJCACHE"] == "ccache"
 
 
 def verilator_seed_for(*names):
