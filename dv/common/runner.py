@@ -1,10 +1,12 @@
 """cocotb test runner"""
 
+import functools
 import hashlib
 import os
 import re
 import resource
 import shutil
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -20,6 +22,9 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 LINT_CONFIG = REPO_ROOT / "rtl" / "lint" / "bdf_lint.vlt"
 COVERAGE_CONFIG = REPO_ROOT / "dv" / "cover" / "bdf_coverage.vlt"
 DEFAULT_SEED = 1
+
+# Fingerprint of the sources a thinned Verilator model was built from
+MODEL_STAMP = "bdf_model.sha256"
 
 # Verilator starts every variable from a seeded random value
 VERILATOR_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
@@ -80,6 +85,47 @@ def model_dir(simulator, build_name, configuration):
     """Build folder of one configuration, which every test module shares."""
     digest = hashlib.sha256(repr(configuration).encode()).hexdigest()[:12]
     return build_root() / "sim" / simulator / "models" / f"{build_name}-{digest}"
+
+
+@functools.cache
+def verilator_version():
+    return subprocess.run(["verilator", "--version"], capture_output=True, text=True,
+                          check=True).stdout.strip()
+
+
+def model_fingerprint(configuration, sources, includes):
+    """Digest of everything a Verilator model is made from: the configuration, the
+    Verilator and cocotb versions, and the contents of every source and include file."""
+    import cocotb
+
+    digest = hashlib.sha256(repr(configuration).encode())
+    digest.update(f"{verilator_version()}\n{cocotb.__version__}\n".encode())
+    files = [Path(source) for source in sources]
+    for folder in includes:
+        files += sorted(path for path in Path(folder).rglob("*") if path.is_file())
+    for path in files:
+        digest.update(f"{path}\n".encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def keep_model_files():
+    return os.environ.get("BDF_KEEP_MODEL_FILES", "0") == "1"
+
+
+def thin_model(build_dir, toplevel):
+    """Delete everything but the executable from a built Verilator model folder.
+
+    The generated C++, objects, archives and precompiled headers of one model take up to
+    1.1 GB, the executable a tenth of that, and the suite builds over fifty models. The
+    fingerprint file, not make, then tells whether the model is current.
+    """
+    for path in build_dir.iterdir():
+        if path.name != toplevel and path.name != MODEL_STAMP:
+            if path.is_dir() and not path.is_symlink():
+                shutil.rmtree(path)
+            else:
+                path.unlink()
 
 
 def record_time(message):
@@ -218,25 +264,42 @@ def run_cocotb(
     with exclusive(build_dir.with_name(build_dir.name + ".lock"), f"[runner] {build_name} build"):
         build_start = time.time()
         build_cpu = child_cpu()
-        runner.build(
-            sources=sources,
-            includes=list(includes),
-            defines=dict(defines or {}),
-            parameters=parameters,
-            build_args=build_args,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-        )
-        record_time(f"[runner] {build_name}: build ready in {time.time() - build_start:.0f} s "
-                    f"({child_cpu() - build_cpu:.0f} s of CPU) after waiting "
-                    f"{build_start - wait_start:.0f} s")
+
+        # A Verilator model is thinned to its executable once built, so make can no longer
+        # tell whether it is current: the fingerprint of its sources does. A model whose
+        # fingerprint differs, or a folder without one, is built again from scratch.
+        thin = simulator == "verilator" and not keep_model_files()
+        stamp = build_dir / MODEL_STAMP
+        fingerprint = model_fingerprint(configuration, sources, includes) if thin else None
+        current = (thin and stamp.is_file() and stamp.read_text() == fingerprint
+                   and (build_dir / toplevel).is_file())
+        if not current:
+            stamp.unlink(missing_ok=True)
+            runner.build(
+                sources=sources,
+                includes=list(includes),
+                defines=dict(defines or {}),
+                parameters=parameters,
+                build_args=build_args,
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                timescale=("1ns", "1ps"),
+                clean=thin and build_dir.is_dir(),
+            )
+            if thin:
+                thin_model(build_dir, toplevel)
+                stamp.write_text(fingerprint)
+        record_time(f"[runner] {build_name}: build "
+                    f"{'found current' if current else 'ready'} in "
+                    f"{time.time() - build_start:.0f} s ({child_cpu() - build_cpu:.0f} s of CPU) "
+                    f"after waiting {build_start - wait_start:.0f} s")
 
     # Run the tests and require at least one result
     test_start = time.time()
     test_cpu = child_cpu()
     results = runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         testcase=testcase,
         seed=seed,

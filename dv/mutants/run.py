@@ -186,6 +186,10 @@ def run_row(row, root, timeout, test=None):
             return row, "time-out", f"no result after {timeout} s", time.monotonic() - started
     result, detail = verdict(process.returncode, report, folder / "build")
 
+    # A copy's models serve its one run: delete them, keeping its logs and results
+    for simulator in ("verilator", "icarus"):
+        shutil.rmtree(folder / "build" / "sim" / simulator / "models", ignore_errors=True)
+
     # Name the bound assertion that stopped the simulator
     fired = re.search(r"Assertion failed in (\S+?):", (folder / "pytest.log").read_text())
     if result == "killed" and fired and "shut down the simulation" in detail:
