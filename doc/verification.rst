@@ -982,7 +982,15 @@ reason as ``small_second_seed``.
 include folders, parameters, defines and build options, so two test modules that use the
 same configuration (``test_top.py`` and ``test_jtag.py`` on the small build, for example)
 share one model. A lock file beside the folder lets one worker build while the others
-that need the model wait, and Verilator then finds the model up to date. When ``ccache``
+that need the model wait and then use it. Once a Verilator model is built, everything in
+its folder but the executable is deleted, because the generated C++, objects and
+precompiled headers take up to 1.1 GB for one model and the suite builds over fifty. A file
+``bdf_model.sha256`` beside the executable holds a digest of the configuration, the
+Verilator and cocotb versions and the contents of every source and include file. A worker
+that finds the same digest runs the executable as it is, and any other digest, or none,
+builds the model again from an empty folder (``BDF_KEEP_MODEL_FILES=1`` keeps the
+generated files, for debugging). ``dv/mutants/run.py`` deletes the models of a mutant's
+copy once its row has a verdict. When ``ccache``
 is on ``PATH``, the C++ of every model is compiled through it, with its cache in
 ``$BDF_BUILD_DIR/ccache`` (``BDF_CCACHE=0`` turns it off). In ``make test`` the hits are
 mostly the Verilator runtime files, which every model compiles again, and in

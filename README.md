@@ -221,6 +221,10 @@ built its model. Each mutant simulation also stops at its first failed cocotb te
 (`COCOTB_MAX_FAILURES=1`), because one failure decides the kill. In `make test` the hits
 come from the Verilator runtime files, which every build compiles again.
 
+Each Verilator model is cut down to its executable once it is built, and a mutant's
+models are deleted once its row has a verdict, so that `.ci/run` fits a small disk.
+`.ci/run` prints the free disk space before `make ci` and the size of `build` after it.
+
 `make test`, `make formal` and `make mutants` run one job per core that `nproc` reports.
 `JOBS` sets another number for all three, and `TEST_JOBS`, `FORMAL_JOBS`, `MUTANT_JOBS` and
 `MUTANT_PROOF_JOBS` set one each. The tests run on pytest-xdist workers, and each simulator
