@@ -966,9 +966,7 @@ for an ABORT key or a TAP reset and bit 3 for a timeout, with ``ERROR_INFO`` giv
 source. When the abort stops a session after its filler load, the session has run to its
 end, so it gets bit 0 and not bit 2, and the sessions after it are not run. When the abort
 stops a session after a load whose unload closes an interval, that interval is still
-compared in the tail. An abort during the configuration check ends the run without
-entering test mode and without a configuration error, with ``STICKY`` bits 0 and 2 (or
-0 and 3) and the abort source set. An abort during the exit handshake is ignored.
+compared in the tail. An abort during the exit handshake is ignored.
 
 The sequencer decides at two points per pattern. At the cycle before slice edge
 ``P(L-1) - H`` of a load, a pending abort turns the following window into the tail, so the
@@ -984,6 +982,22 @@ The TAP reset level is high while ``trst_n`` is low or the TAP controller is in
 Test-Logic-Reset. It is taken from a flop of the TAP side, so a decoding glitch between
 two TAP states cannot set it, and it reaches the clk side through an asynchronously set
 flop and a two-flop synchronizer. A run started over APB ignores it.
+
+An abort during the configuration check ends the run without entering test mode and
+without a configuration error, with ``STICKY`` bits 0 and 2 (or 0 and 3) and the abort
+source set. With ``E`` the edge at which the test entry would close every clock gate
+(Test entry), an ABORT key (APB or bridge) that the register file takes at edge ``K`` ends the run in its
+check when ``K`` is ``E`` - 3 or earlier. A key taken at ``E`` - 2 or later lets the entry
+finish, and the abort then takes effect at the first decision point of session 0, before
+its load 0. The register file takes an APB write at the first edge of its access phase,
+the edge at which ``PREADY`` rises, one edge before the edge at which the transfer
+completes.
+
+A TAP reset of a TAP-started run whose ``trst_n`` falls after edge ``T`` and no later than
+edge ``T`` + 1 acts as a key taken at ``T`` + 2, or at ``T`` + 3 when the fall comes too
+close to edge ``T`` + 1 for the first synchronizer flop to take it. It therefore ends the
+run in its check when ``T`` is ``E`` - 6 or earlier and lets the entry finish when ``T``
+is ``E`` - 4 or later. At ``T`` = ``E`` - 5 the run can end either way.
 
 Collisions
 ==========
@@ -2780,9 +2794,8 @@ A handshake timeout in a run of ``D`` leaves ``D`` stopped and isolated and ever
 domain running, and in a whole-chip run leaves the chip in test. In both scopes the
 ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` to rise
 after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
-``K`` drops ``rst_req`` at ``K + 1``. The register file takes an APB write at the first
-edge of its access phase, the edge at which ``PREADY`` rises, one edge before the edge at
-which the transfer completes, so the retry's ``rst_req`` falls at that completing edge.
+``K`` drops ``rst_req`` at ``K + 1``, so an APB retry's ``rst_req`` falls at the edge at
+which its transfer completes (see Abort for the edge that takes an APB write).
 ``rst_req`` rises again at the first edge after ``K + 1`` at which the synchronized
 ``rst_ack`` is low, with ``rst_domains`` unchanged, and the handshake timeout of that wait
 starts again. The exit then continues as above.
@@ -2800,9 +2813,10 @@ Abort, timeout and resets
 
 An ABORT key, the timeout and a TAP reset of a TAP-started run act in a run of ``D`` as
 in a whole-chip run, at a pattern boundary outside a capture window, and the run leaves
-through the exit of ``D``. An abort during the configuration check of a run of ``D`` ends
-it without touching ``cut_iso``. An abort that becomes pending during the entry lets the
-entry finish and then leaves through the exit of ``D``. ``rst_n`` is part of the chip's
+through the exit of ``D``. Near the end of the configuration check the edge rule of Abort
+applies unchanged, with ``E`` the isolate step. An abort that ends a run of ``D`` in its
+check leaves ``cut_iso`` untouched, and one that comes later lets the entry finish and
+then leaves through the exit of ``D``. ``rst_n`` is part of the chip's
 cold reset, so it resets every domain and ends the run at once, with every output as
 listed under Clocks and resets. The lock refuses writes during a run of ``D`` exactly as
 during a whole-chip run, and reads are answered as always.
