@@ -246,7 +246,13 @@ def test_entry_exit_and_retry_edges():
     assert timeline.handshake_retry_edges(500) == {"request_low": 501, "request_high": 502}
     assert timeline.handshake_retry_edges(500, ack_low_edge=510) == \
         {"request_low": 501, "request_high": 512}
-    progress("entry E..E+4, exit X, X+1, Y, Y+2, Y+3, idle, retry K+1 and K+2 or later")
+
+    # Abort key and TAP reset near the end of the check of a run entering at edge 100
+    assert [timeline.check_abort_outcome(k, 100) for k in range(96, 101)] == \
+        ["check", "check", "entry", "entry", "entry"]
+    assert timeline.tap_reset_key_edges(94) == (96, 97)
+    progress("entry E..E+4, exit X, X+1, Y, Y+2, Y+3, idle, retry K+1 and K+2 or later, "
+             "abort key in the check up to E-3")
 
 
 # Scan data of a run of one domain

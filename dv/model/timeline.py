@@ -223,6 +223,24 @@ def domain_entry_edges(close_edge):
             "scan_on": e + SETTLE_CYCLES + 2}
 
 
+# Abort near the end of the configuration check
+
+CHECK_ABORT_MARGIN = 3
+
+
+def check_abort_outcome(taken_edge, close_edge):
+    """Where an ABORT key taken by the register file at edge K ends a run whose check passes
+    and whose entry closes the gates at E: "check" up to E - 3, "entry" from E - 2 on."""
+    return "check" if taken_edge <= close_edge - CHECK_ABORT_MARGIN else "entry"
+
+
+def tap_reset_key_edges(fall_edge):
+    """First and last edge K of the key that a TAP reset acts as, for trst_n falling after
+    edge T and no later than edge T + 1 (an asynchronously set flop and two synchronizer
+    flops, one edge of which a fall close to T + 1 can miss)."""
+    return fall_edge + 2, fall_edge + 3
+
+
 def synchronized_edge(port_edge):
     """First edge at which the block acts on an rst_ack change, for the change that the
     edge port_edge samples first at the port (two synchronizer flops)."""

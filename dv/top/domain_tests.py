@@ -1298,18 +1298,17 @@ class EntryBase(DomainBase):
         return offset, first_shift
 
     def outcome(self, taken_first, taken_last, entry_edge):
-        """Outcome that the specification gives for an abort taken at an edge from
-        taken_first to taken_last: "check" while the check runs and "entry" from E on.
+        """Outcome that the specification gives for an abort that acts as an ABORT key taken
+        at an edge from taken_first to taken_last: "check" up to E - 3 and "entry" from
+        E - 2 on.
 
-        The specification gives the edge E but not the last edge of the check, so a key
-        taken at E - 2 or E - 1, which the sequencer sees at E - 1 or E, may end the run
-        either way.
+        An APB or bridge key is taken at one known edge, so its outcome is exactly "check"
+        or "entry". "either" is left only for a TAP reset whose range of edges, given by
+        its synchronizer, straddles E - 3 and E - 2.
         """
-        if taken_last <= entry_edge - 3:
-            return "check"
-        if taken_first >= entry_edge:
-            return "entry"
-        return "either"
+        first = timeline.check_abort_outcome(taken_first, entry_edge)
+        last = timeline.check_abort_outcome(taken_last, entry_edge)
+        return first if first == last else "either"
 
     async def check_aborted(self, domain, run, sessions, start_edge, entry_edge, expected,
                             source, label):
@@ -1509,9 +1508,8 @@ class EntryTapResetTest(EntryBase, JtagTest):
             await self.driver.release_trst()
             await self.wait_domain_idle(domain, 2000, label)
 
-            # The TAP reset level crosses a flop and a two-flop synchronizer, so it acts as
-            # a key taken up to three edges after trst_n falls
-            expected = self.outcome(asserted, asserted + 3, entry_edge)
+            # Expect the outcome of a key taken two or three edges after trst_n falls
+            expected = self.outcome(*timeline.tap_reset_key_edges(asserted), entry_edge)
             self.mirror.IDLE_STATUS_MASK = RegisterMirror.IDLE_STATUS_MASK & ~regs.STATUS_FROM_TAP
             try:
                 outcome, _ = await self.check_aborted(domain, run, sessions, start, entry_edge,

@@ -16,7 +16,7 @@ from dv.common.runner import build_root
 from dv.model import config_check, regs, solver, timeline
 from dv.model.adapters import RefCutAdapter, SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
-from dv.model.lbist_model import LbistModel, XInMisrError
+from dv.model.lbist_model import ABORT_SOURCES, LbistModel, XInMisrError
 from dv.model.regs import Globals, Session
 from dv.top.builds import BUILDS, X_HELD
 from dv.top.checked_test import CheckedTest
@@ -1143,7 +1143,8 @@ class TopUpTest(BdfTest):
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class AbortTest(BdfTest):
-    """ABORT key during shift, during capture, between sessions and in the exit handshake."""
+    """ABORT key at the last edges of the configuration check, during shift, during capture,
+    between sessions and in the exit handshake."""
 
     def setup(self, tp_differ=False):
         sessions = [self.session(patterns=4, checkpoint=2, pulse_count=[4, 2] + [1] * 6,
@@ -1184,6 +1185,9 @@ class AbortTest(BdfTest):
         load_timeline = timeline.LoadTimeline.for_session(run, sessions[0], self.params)
         period = load_timeline.period
 
+        # Abort at the last edges of the check and the first of the entry
+        await self.abort_in_check()
+
         # Abort in the middle of a load and inside a capture window
         region = await self.abort_at("abort during shift", 0, period + length * div // 2)
         self.expect(region == "shift", "the shift abort missed the load")
@@ -1196,6 +1200,74 @@ class AbortTest(BdfTest):
 
         # Abort while the exit handshake waits for rst_ack
         await self.abort_in_handshake()
+
+    async def abort_in_check(self):
+        """ABORT keys taken at E - 3, E - 2 and E - 1, E being the edge at which a run of
+        the same configuration closes its clock gates."""
+        run, sessions = self.setup()
+        result = self.model.run(run, sessions, self.cut_model)
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        await self.wait_idle(self.run_cycles(run, sessions))
+        report = await self.finish(self.plan(run, sessions, result, start_edge),
+                                   "run before the aborts in the check")
+        self.expect(report.on_edge is not None, "the run before the aborts never entered")
+        offset = report.on_edge - 1 - start_edge
+        first = current_cycle() + 2
+        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
+        key_edges = calibration.complete_edge - first
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.progress(f"gates close at START + {offset}, an access completes {key_edges} "
+                      f"edges after its setup edge")
+
+        for step in (-3, -2, -1):
+            label = f"ABORT taken at E {step}"
+            run, sessions = self.setup()
+            await self.program(run, sessions)
+            start_edge = await self.start()
+            close_edge = start_edge + offset
+            target = close_edge + step
+            transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
+                                             at_edge=target - key_edges + 1)
+            taken = transfer.complete_edge - 1
+            self.expect(taken == target and not transfer.pslverr,
+                        f"{label}: the key was taken at {taken}, planned {target}, "
+                        f"PSLVERR {transfer.pslverr}")
+            idle_edge = await self.wait_idle(self.run_cycles(run, sessions))
+
+            # Compare where the run ended with the edge rule of the check
+            expected = timeline.check_abort_outcome(taken, close_edge)
+            entered = bool([t for t, _, new in self.env.cut["cut_test_mode"].changes(
+                edge_time(start_edge)) if new])
+            observed = "entry" if entered else "check"
+            self.expect(observed == expected, f"{label}: the run ended in its {observed}, "
+                                              f"the specification gives its {expected}")
+
+            # Check the run against the model's outcome for the expected place
+            if expected == "check":
+                result = self.model.abort_during_check("key")
+                plan = self.plan(run, sessions, result, start_edge, entered=False)
+                await wait_cycles(2)
+                for d in range(self.params["NUM_DOMAINS"]):
+                    pulses = self.env.cut.pulses(d, start_edge, idle_edge)
+                    missing = sorted(set(range(start_edge, idle_edge + 1)) - set(pulses))
+                    self.expect(not missing, f"{label}: cut_clk[{d}] missed the mission pulses "
+                                             f"at {missing[:4]} from START at {start_edge}")
+            else:
+                result = self.model.run(run, sessions, self.cut_model, abort=(0, -1, "key"))
+                plan = self.plan(run, sessions, result, start_edge, abort=(0, -1, False))
+            report = await self.finish(plan, label)
+            if expected == "entry":
+                self.expect(report.on_edge == close_edge + 1,
+                            f"{label}: test mode rose at {report.on_edge}, expected "
+                            f"{close_edge + 1}")
+            info = regs.decode_error_info(await self.regs.read(regs.ERROR_INFO))
+            self.expect(info["code"] == 0 and info["abort_source"] == ABORT_SOURCES["key"],
+                        f"{label}: ERROR_INFO {info}, expected the key as abort source and "
+                        "no code")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            self.progress(f"{label} (edge {taken}, gates close at {close_edge}): ended in "
+                          f"the {observed}")
 
     async def abort_between_sessions(self):
         run, sessions = self.setup(tp_differ=True)
