@@ -2472,6 +2472,7 @@ the slice 0 edge of pin mode. A load interrupted by an abort neither captures no
 interval. The session gets ``RES_STATUS`` bit 2 in every case, also when the interrupted
 load is the filler load. An abort while a passed stream run waits for its test entry edge
 ends the run as an abort during the configuration check does, without entering test mode.
+The edge rule of Abort decides the last edges of that wait, with ``E`` = ``T0``.
 
 Resets and the stream
 ---------------------

@@ -1790,7 +1790,8 @@ class DomainTrafficTest(DomainBase):
 class DomainStreamTest(DomainBase):
     """A run of D in pin mode, then in stream mode with the node off and on, each with the
     same results. The entry follows Stream run timing two edges later than a whole-chip
-    stream run."""
+    stream run, which an ABORT key at T0 - 3 ends in its check and one at T0 - 2 after its
+    entry."""
 
     TIMEOUT = 64
 
@@ -1799,6 +1800,7 @@ class DomainStreamTest(DomainBase):
         domain = self.params["NUM_DOMAINS"] - 1
         self.fixed_seeds = self.random_seeds()
         chip_entry, chip_first = await self.whole_chip_stream()
+        await self.stream_check_aborts(chip_entry)
 
         # Run D in pin mode for the reference results
         sessions = [self.domain_session(domain, patterns=3, checkpoint=1)]
@@ -1871,6 +1873,62 @@ class DomainStreamTest(DomainBase):
         low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
         high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
         return low | high << 32
+
+    async def stream_check_aborts(self, entry):
+        """ABORT keys taken at T0 - 3 and T0 - 2 of a whole-chip stream run that passed its
+        check, the first ending the run without test entry and the second after it."""
+        first = current_cycle() + 2
+        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
+        key_edges = calibration.complete_edge - first
+        config = StreamConfig(source=1)
+        for step in (-3, -2):
+            label = f"whole-chip stream run, ABORT taken at T0 {step}"
+            sessions = [self.session(patterns=2)]
+            run = Globals(sessions=1, seeds=list(self.fixed_seeds), timeout=self.TIMEOUT,
+                          irq_en=regs.STICKY_DONE, static_mask=self.static_mask())
+            self.with_goldens(run, self.padded(sessions))
+            await self.set_stream(config, label)
+            await self.program(run, self.padded(sessions))
+            start_edge = await self.start()
+            close_edge = start_edge + entry
+            transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
+                                             at_edge=close_edge + step - key_edges + 1)
+            taken = transfer.complete_edge - 1
+            self.expect(taken == close_edge + step and not transfer.pslverr,
+                        f"{label}: the key was taken at {taken}, planned {close_edge + step}")
+            await self.wait_idle(self.run_cycles(run, self.padded(sessions)) + entry)
+            await wait_cycles(2)
+
+            # Compare where the run ended with the edge rule of the check, E being T0
+            expected = timeline.check_abort_outcome(taken, close_edge)
+            rises = rises_of(self.env.cut["cut_test_mode"], 0, start_edge)
+            observed = "entry" if rises else "check"
+            self.expect(observed == expected, f"{label}: the run ended in its {observed}, "
+                                              f"the specification gives its {expected}")
+            pulses = self.env.cut.pulses(0, start_edge, close_edge + 2)
+            missing = [e for e in range(start_edge, close_edge + 3) if e not in pulses]
+            if expected == "check":
+                result = self.model.abort_during_check("key")
+                self.expect(not missing, f"{label}: cut_clk[0] missed the mission pulses at "
+                                         f"{missing[:4]}")
+            else:
+                result = stream.stream_run(self.model, run, self.padded(sessions),
+                                           self.cut_model, config, abort=(0, -1, "key"))
+                self.expect(missing[:1] == [close_edge + 1] and rises[:1] == [close_edge + 1],
+                            f"{label}: the last mission pulse before {missing[:1]} and test "
+                            f"mode at {rises[:1]}, expected the gates closed at T0 = "
+                            f"{close_edge}")
+
+            # Read the results back against the model's
+            self.mirror.apply_run(result, config_error=expected == "check")
+            self.env.scoreboard.mode = "idle"
+            await self.read_results()
+            info = regs.decode_error_info(await self.regs.read(regs.ERROR_INFO))
+            self.expect(info["code"] == 0 and info["abort_source"] == ABORT_SOURCES["key"],
+                        f"{label}: ERROR_INFO {info}, expected the key as abort source")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            self.progress(f"{label} (edge {taken}, T0 {close_edge}): ended in the {observed}")
+        await self.set_stream(StreamConfig(), "back to pin mode")
 
     async def whole_chip_stream(self):
         """A whole-chip BIST run in stream mode with the node off. Returns its entry edge
