@@ -105,7 +105,7 @@ Top-level tests
    * - ``StaticMaskTest``
      - all chains masked, alternate chains masked
    * - ``AbortTest``, ``TimeoutTest``
-     - ABORT during shift, during capture, between sessions and in the exit handshake, and the run timeout
+     - ABORT taken at ``E`` - 3 (ending the run in its check, with every mission pulse kept), at ``E`` - 2 and at ``E`` - 1 (entering at ``E`` and ending in session 0's lead-in), ABORT during shift, during capture, between sessions and in the exit handshake, and the run timeout
    * - ``AbortTailTest``
      - ABORT in the tail after the filler load of the first of two sessions, which must leave that session's record as run to its end
    * - ``ConfigErrorTest``
@@ -896,13 +896,13 @@ the handshake retry through the bridge, the aborts in the check and the entry, t
    * - ``BridgeRetryTest``
      - a run of ``D`` started over APB whose reset controller withholds ``rst_ack`` through two handshake timeouts, each with ``D`` stopped and isolated and ``STATUS`` in state 7 and each followed by the ABORT key through the bridge as the retry, taken between Update-DR and the end of the access. An ABORT through the bridge before the first timeout and one over APB before the second, in the wait that the first retry restarts, are ignored. The exit of ``D`` and the fourth invariant are checked up to idle
    * - ``EntryAbortTest``
-     - the ABORT key taken at each edge from the first that a second APB write reaches after START to the scan-on step, each run ending in its check with the chip untouched or leaving after its entry through the exit of ``D``, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
+     - the ABORT key taken at each edge from the first that a second APB write reaches after START to the scan-on step, each run ending in its check with the chip untouched up to ``E`` - 3 and leaving after its entry through the exit of ``D`` from ``E`` - 2 on, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
    * - ``EntryTapResetTest``
-     - a TAP reset of a TAP-started run of ``D`` pulled at each edge from the START edge to one edge past the scan-on step, with the same checks
+     - a TAP reset of a TAP-started run of ``D`` pulled after each edge ``T`` from the START edge to one edge past the scan-on step, with the same checks, ending in the check up to ``T`` = ``E`` - 6 and after the entry from ``E`` - 4 on
    * - ``DomainStatusTest``
      - ``STATUS`` read back to back through the entry and the exit of runs of both domains at three read phases: state 2 at the isolate and close steps, 7 while ``rst_req`` waits for ``rst_ack``, 8 from the release to the unisolate step, 0 when idle, and the scope, ``D``, test mode and ``rst_req`` bits
    * - ``DomainStreamTest``
-     - a whole-chip stream run entering at ``T0``, and a run of ``D`` in pin mode and in stream mode with the node off and on, the stream runs isolating at ``T0`` and shifting two edges later than the whole-chip stream run, with the signatures, scan data and pattern period of pin mode
+     - a whole-chip stream run entering at ``T0``, the same run with the ABORT key taken at ``T0`` - 3 (no test entry) and at ``T0`` - 2 (entry at ``T0``), and a run of ``D`` in pin mode and in stream mode with the node off and on, the stream runs isolating at ``T0`` and shifting two edges later than the whole-chip stream run, with the signatures, scan data and pattern period of pin mode
    * - ``DomainStreamRefusalTest``
      - every refusal of ``DomainRefusalTest`` in stream mode with the same code, and code 25 before code 19
    * - ``DomainLengthTest``
@@ -910,15 +910,16 @@ the handshake retry through the bridge, the aborts in the check and the entry, t
    * - ``DomainLargeRunTest``
      - on the ``large`` build itself, runs of domains 3 and 6 at ``L_D`` = 1024 with the same checks
 
-The specification gives the edge ``E`` of the isolate step but not the last edge of the
-configuration check, so a key taken at ``E`` - 2 or ``E`` - 1 may end the run either way.
-A key taken earlier must end it in the check, and a later one must let the entry finish.
-The RTL ends the run in the check up to ``E`` - 3. The TAP reset level reaches the
-sequencer through a flop and a two-flop synchronizer, so a TAP reset pulled after edge
-``T`` is treated as a key taken at any edge from ``T`` to ``T`` + 3. A read of ``STATUS``
+An APB key is expected to end the run in its check when the register file takes it at
+``E`` - 3 or earlier and to let the entry finish from ``E`` - 2 on, with nothing left open.
+A TAP reset pulled after edge ``T`` counts as a key taken at ``T`` + 2 or ``T`` + 3, so
+either outcome is accepted at ``T`` = ``E`` - 5 only. In the simulation that run ends in
+its check, because the testbench pulls ``trst_n`` just after an edge. A read of ``STATUS``
 that completes at edge ``c`` is checked against the state after edge ``c`` - 2 and after
-``c`` - 1, and only where the two agree. The first two edges of the check are reached by
-the TAP reset only, because a second APB write cannot follow START sooner.
+``c`` - 1, and only where the two agree. A second APB write is taken at START + 2 at the
+earliest, and a TAP reset pulled after the START edge counts as a key taken at START + 2
+or later, so no test takes a key at the edge after START. Only a bridge key that meets an
+APB START in the same cycle can be taken there.
 
 Parallel runs
 -------------

@@ -464,11 +464,9 @@ limit and the APB reset rule were added, which add a few gates.
   large build itself, whose every `DOMAIN_CHAIN_LEN` is 1,024, run in `make regress` only,
   because each needs a compile of over 10 CPU minutes. Stream-mode runs of one domain are
   BIST runs on the one-die bench, with the node never in step.
-- The specification gives the edge `E` of the isolate step but not the last edge of the
-  configuration check, so the tests accept either outcome for an ABORT key taken at
-  `E` - 2 or `E` - 1 (the RTL lets the entry finish from `E` - 2 on). The first two edges
-  of the check are reached by a TAP reset only, because a second APB write cannot follow
-  START sooner.
+- No test takes an ABORT key at the edge after the START edge, which only a bridge key
+  meeting an APB START in the same cycle can reach. A second APB write is taken two edges
+  after START at the earliest, and a TAP reset acts no sooner.
 - In a run of domain 0 of the reference CUT, the isolation cells hold the configuration
   bus from the CPU at 0, so the chirp sequencer sees no configuration write and few of
   domain 0's cells change after the first capture pulse. Its transition coverage in its own run is therefore 23.42%, against 66.28% for the same
