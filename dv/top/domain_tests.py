@@ -1298,18 +1298,17 @@ class EntryBase(DomainBase):
         return offset, first_shift
 
     def outcome(self, taken_first, taken_last, entry_edge):
-        """Outcome that the specification gives for an abort taken at an edge from
-        taken_first to taken_last: "check" while the check runs and "entry" from E on.
+        """Outcome that the specification gives for an abort that acts as an ABORT key taken
+        at an edge from taken_first to taken_last: "check" up to E - 3 and "entry" from
+        E - 2 on.
 
-        The specification gives the edge E but not the last edge of the check, so a key
-        taken at E - 2 or E - 1, which the sequencer sees at E - 1 or E, may end the run
-        either way.
+        An APB or bridge key is taken at one known edge, so its outcome is exactly "check"
+        or "entry". "either" is left only for a TAP reset whose range of edges, given by
+        its synchronizer, straddles E - 3 and E - 2.
         """
-        if taken_last <= entry_edge - 3:
-            return "check"
-        if taken_first >= entry_edge:
-            return "entry"
-        return "either"
+        first = timeline.check_abort_outcome(taken_first, entry_edge)
+        last = timeline.check_abort_outcome(taken_last, entry_edge)
+        return first if first == last else "either"
 
     async def check_aborted(self, domain, run, sessions, start_edge, entry_edge, expected,
                             source, label):
@@ -1509,9 +1508,8 @@ class EntryTapResetTest(EntryBase, JtagTest):
             await self.driver.release_trst()
             await self.wait_domain_idle(domain, 2000, label)
 
-            # The TAP reset level crosses a flop and a two-flop synchronizer, so it acts as
-            # a key taken up to three edges after trst_n falls
-            expected = self.outcome(asserted, asserted + 3, entry_edge)
+            # Expect the outcome of a key taken two or three edges after trst_n falls
+            expected = self.outcome(*timeline.tap_reset_key_edges(asserted), entry_edge)
             self.mirror.IDLE_STATUS_MASK = RegisterMirror.IDLE_STATUS_MASK & ~regs.STATUS_FROM_TAP
             try:
                 outcome, _ = await self.check_aborted(domain, run, sessions, start, entry_edge,
@@ -1792,7 +1790,8 @@ class DomainTrafficTest(DomainBase):
 class DomainStreamTest(DomainBase):
     """A run of D in pin mode, then in stream mode with the node off and on, each with the
     same results. The entry follows Stream run timing two edges later than a whole-chip
-    stream run."""
+    stream run, which an ABORT key at T0 - 3 ends in its check and one at T0 - 2 after its
+    entry."""
 
     TIMEOUT = 64
 
@@ -1801,6 +1800,7 @@ class DomainStreamTest(DomainBase):
         domain = self.params["NUM_DOMAINS"] - 1
         self.fixed_seeds = self.random_seeds()
         chip_entry, chip_first = await self.whole_chip_stream()
+        await self.stream_check_aborts(chip_entry)
 
         # Run D in pin mode for the reference results
         sessions = [self.domain_session(domain, patterns=3, checkpoint=1)]
@@ -1873,6 +1873,62 @@ class DomainStreamTest(DomainBase):
         low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
         high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
         return low | high << 32
+
+    async def stream_check_aborts(self, entry):
+        """ABORT keys taken at T0 - 3 and T0 - 2 of a whole-chip stream run that passed its
+        check, the first ending the run without test entry and the second after it."""
+        first = current_cycle() + 2
+        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
+        key_edges = calibration.complete_edge - first
+        config = StreamConfig(source=1)
+        for step in (-3, -2):
+            label = f"whole-chip stream run, ABORT taken at T0 {step}"
+            sessions = [self.session(patterns=2)]
+            run = Globals(sessions=1, seeds=list(self.fixed_seeds), timeout=self.TIMEOUT,
+                          irq_en=regs.STICKY_DONE, static_mask=self.static_mask())
+            self.with_goldens(run, self.padded(sessions))
+            await self.set_stream(config, label)
+            await self.program(run, self.padded(sessions))
+            start_edge = await self.start()
+            close_edge = start_edge + entry
+            transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
+                                             at_edge=close_edge + step - key_edges + 1)
+            taken = transfer.complete_edge - 1
+            self.expect(taken == close_edge + step and not transfer.pslverr,
+                        f"{label}: the key was taken at {taken}, planned {close_edge + step}")
+            await self.wait_idle(self.run_cycles(run, self.padded(sessions)) + entry)
+            await wait_cycles(2)
+
+            # Compare where the run ended with the edge rule of the check, E being T0
+            expected = timeline.check_abort_outcome(taken, close_edge)
+            rises = rises_of(self.env.cut["cut_test_mode"], 0, start_edge)
+            observed = "entry" if rises else "check"
+            self.expect(observed == expected, f"{label}: the run ended in its {observed}, "
+                                              f"the specification gives its {expected}")
+            pulses = self.env.cut.pulses(0, start_edge, close_edge + 2)
+            missing = [e for e in range(start_edge, close_edge + 3) if e not in pulses]
+            if expected == "check":
+                result = self.model.abort_during_check("key")
+                self.expect(not missing, f"{label}: cut_clk[0] missed the mission pulses at "
+                                         f"{missing[:4]}")
+            else:
+                result = stream.stream_run(self.model, run, self.padded(sessions),
+                                           self.cut_model, config, abort=(0, -1, "key"))
+                self.expect(missing[:1] == [close_edge + 1] and rises[:1] == [close_edge + 1],
+                            f"{label}: the last mission pulse before {missing[:1]} and test "
+                            f"mode at {rises[:1]}, expected the gates closed at T0 = "
+                            f"{close_edge}")
+
+            # Read the results back against the model's
+            self.mirror.apply_run(result, config_error=expected == "check")
+            self.env.scoreboard.mode = "idle"
+            await self.read_results()
+            info = regs.decode_error_info(await self.regs.read(regs.ERROR_INFO))
+            self.expect(info["code"] == 0 and info["abort_source"] == ABORT_SOURCES["key"],
+                        f"{label}: ERROR_INFO {info}, expected the key as abort source")
+            await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+            self.progress(f"{label} (edge {taken}, T0 {close_edge}): ended in the {observed}")
+        await self.set_stream(StreamConfig(), "back to pin mode")
 
     async def whole_chip_stream(self):
         """A whole-chip BIST run in stream mode with the node off. Returns its entry edge
