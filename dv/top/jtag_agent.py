@@ -378,46 +378,118 @@ class JtagMonitor(uvm_monitor):
         self.state = RESET
         self.clock = None
         self.edges_checked = 0
+        self.prefix = ""
+
+        # Data register checks, off unless a bench asks for them
+        self.check_registers = False
+        self.instruction = IDCODE
+        self.open = [False] * NUM_SIBS
+        self.register = None
+        self.register_name = None
+        self.bits_checked = 0
 
     def error(self, message):
+        message = self.prefix + message
         if len(self.errors) < 20:
             self.logger.error(message)
         self.errors.append(message)
 
     async def run_phase(self):
         await tb_env.power_on_reset()
-        dut = cocotb.top
-        cocotb.start_soon(self.watch_output(dut.tdo, "tdo"))
-        cocotb.start_soon(self.watch_output(dut.tdo_en, "tdo_en"))
-        cocotb.start_soon(self.watch_trst())
+        await self.follow(cocotb.top)
+
+    async def follow(self, pins):
+        """Check the TAP whose tck, tms, trst_n, tdo and tdo_en are attributes of pins."""
+        cocotb.start_soon(self.watch_output(pins, pins.tdo, "tdo"))
+        cocotb.start_soon(self.watch_output(pins, pins.tdo_en, "tdo_en"))
+        cocotb.start_soon(self.watch_trst(pins))
         while True:
-            await RisingEdge(dut.tck)
-            tdo_en = read_value(dut.tdo_en)
-            tdo = read_value(dut.tdo)
+            await RisingEdge(pins.tck)
+            tdo_en = read_value(pins.tdo_en)
+            tdo = read_value(pins.tdo)
             shifting = self.state in SHIFT_STATES
             if tdo_en != int(shifting):
                 self.error(f"tdo_en is {tdo_en} in {self.state} at {tb_env.now()} ps")
             if not tdo_en and tdo:
                 self.error(f"tdo is high with tdo_en low at {tb_env.now()} ps")
             self.edges_checked += 1
-            if not read_value(dut.trst_n):
+            if self.check_registers:
+                self.follow_register(tdo, read_value(pins.tdi))
+            if not read_value(pins.trst_n):
                 self.state = RESET
             else:
-                self.state = NEXT_STATE[self.state][read_value(dut.tms)]
+                self.state = NEXT_STATE[self.state][read_value(pins.tms)]
+            if self.state == RESET:
+                self.tap_reset()
 
-    async def watch_trst(self):
-        dut = cocotb.top
+    async def watch_trst(self, pins):
         while True:
-            await FallingEdge(dut.trst_n)
+            await FallingEdge(pins.trst_n)
             self.state = RESET
+            self.tap_reset()
 
-    async def watch_output(self, handle, name):
-        dut = cocotb.top
+    def tap_reset(self):
+        self.instruction = IDCODE
+        self.open = [False] * NUM_SIBS
+        self.register = None
+
+    def captured_bits(self):
+        """Bits that the capture in the present state loads, in shift order, with None for a
+        bit that the monitor cannot know (the fields of a segment that may have changed)."""
+        if self.state == "capture-ir":
+            return [(IR_CAPTURE >> bit) & 1 for bit in range(IR_LENGTH)]
+        if self.instruction == IDCODE:
+            return [(IDCODE_VALUE >> bit) & 1 for bit in range(IDCODE_LENGTH)]
+        if self.instruction != IJTAG:
+            return [0]
+        bits = []
+        for sib in range(NUM_SIBS):
+            bits.append(int(self.open[sib]))
+            if self.open[sib]:
+                segment = [None] * SEGMENT_LENGTH
+
+                # Request and reserved bits always capture 0
+                segment[0] = segment[50] = segment[51] = 0
+                bits += segment
+        return bits
+
+    def follow_register(self, tdo, tdi):
+        """Compare tdo in a Shift state with the register selected at its capture, and
+        follow the instruction and the SIBs through their updates."""
+        if self.state in ("capture-ir", "capture-dr"):
+            self.register = self.captured_bits()
+            self.register_name = ("instruction" if self.state == "capture-ir"
+                                  else f"data register of {self.instruction:04b}")
+            return
+        if self.register is None:
+            return
+        if self.state in SHIFT_STATES:
+            expected = self.register.pop(0)
+            self.register.append(tdi)
+            if expected is not None:
+                self.bits_checked += 1
+                if tdo != expected:
+                    self.error(f"tdo is {tdo} in {self.state} of the {self.register_name} at "
+                               f"{tb_env.now()} ps, expected {expected}")
+        elif self.state == "update-ir":
+            code = sum(bit << index for index, bit in enumerate(self.register))
+            self.instruction = code if code in (IDCODE, IJTAG) else BYPASS
+            self.register = None
+        elif self.state == "update-dr":
+            if self.instruction == IJTAG:
+                position = 0
+                for sib in range(NUM_SIBS):
+                    was_open = self.open[sib]
+                    self.open[sib] = bool(self.register[position])
+                    position += 1 + (SEGMENT_LENGTH if was_open else 0)
+            self.register = None
+
+    async def watch_output(self, pins, handle, name):
         while True:
             await handle.value_change
             time_ps = tb_env.now()
             on_fall = self.clock is not None and self.clock.last_fall_ps == time_ps
-            if not (on_fall or not read_value(dut.trst_n)):
+            if not (on_fall or not read_value(pins.trst_n)):
                 self.error(f"{name} changed to {read_value(handle)} at {time_ps} ps, off a "
                            "falling edge of tck")
 

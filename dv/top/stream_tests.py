@@ -17,7 +17,8 @@ from dv.model.mbist import Collar, CollarConfig, MbistModel
 from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
 from dv.top.checked_test import CheckedTest
-from dv.top.jtag_agent import (NUM_SIBS, STATUS_DONE, TCK_PERIOD_PS, IjtagPort, JtagDriver,
+from dv.top.jtag_agent import (BYPASS, IDCODE, IDCODE_LENGTH, IDCODE_VALUE, IJTAG, NUM_SIBS,
+                               STATUS_DONE, TCK_PERIOD_PS, JtagAgent, JtagDriver, JtagMonitor,
                                Request, window_of)
 from dv.top.mbist_agent import MemoryPorts
 from dv.top.mbist_tests import MATS_PLUS, TEST, MbistTest, memory_pulse_edges, stuck
@@ -1955,10 +1956,36 @@ class DiePins:
 
 
 class DieJtagDriver(JtagDriver):
-    """The JTAG driver on die 0's TAP pins."""
+    """The JTAG driver on the TAP pins of its agent's die."""
 
     def start_of_simulation_phase(self):
-        self.dut = DiePins(cocotb.top, "d0_")
+        die = self.parent.index
+        self.dut = DiePins(cocotb.top, f"d{die}_")
+        self.rng = random.Random(0x7A9 + die)
+
+
+class DieJtagMonitor(JtagMonitor):
+    """The TAP monitor of one die, which its agent starts once the die is out of power-on
+    reset, because the two-die bench has no power-on event of its own."""
+
+    async def run_phase(self):
+        pass
+
+
+class DieJtagAgent(JtagAgent):
+    """Driver and monitor on the TAP of the die whose index ends the agent's name. The
+    monitor also checks every tdo bit against the register that its capture selected."""
+
+    def build_phase(self):
+        self.index = int(self.get_name()[-1])
+        self.driver = DieJtagDriver("driver", self)
+        self.monitor = DieJtagMonitor("monitor", self)
+
+    async def start(self, period_ps=TCK_PERIOD_PS):
+        self.monitor.prefix = f"die {self.index}: "
+        self.monitor.check_registers = True
+        cocotb.start_soon(self.monitor.follow(DiePins(cocotb.top, f"d{self.index}_")))
+        await super().start(period_ps)
 
 
 class DieMemoryPorts(MemoryPorts):
@@ -1975,31 +2002,56 @@ class DieMemoryPorts(MemoryPorts):
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class StreamTapResetTest(AbortScenarios):
     """Top-up runs on die 0 configured and started through the TAP and aborted by a TAP
-    reset, trst_n in a load wait and five TMS-high cycles in an INIT wait on a capture slot,
-    while die 1 runs a top-up started over APB."""
+    reset, trst_n in a load wait, five TMS-high cycles in an INIT wait on a capture slot and
+    both in an INIT wait of the lead-in, while die 1 runs a top-up started over APB. During
+    each of die 1's runs its own TAP captures IDCODE and BYPASS, reads STATUS through the
+    bridge and is reset, which that run must ignore. A monitor on each die checks tdo and
+    tdo_en at every tck edge."""
 
     WAIT_CYCLES = 32
     NEIGHBOUR_PATTERNS = 32
+    RESET_KINDS = ("trst_n", "tms")
 
     def build_phase(self):
         super().build_phase()
-        self.tap = DieJtagDriver("tap", self)
+        self.taps = [DieJtagAgent(f"tap{index}", self) for index in range(2)]
 
-    def connect_phase(self):
-        self.port = IjtagPort(self.tap)
+    @property
+    def tap(self):
+        return self.taps[0].driver
+
+    @property
+    def port(self):
+        return self.taps[0].port
 
     def check_phase(self):
-        for message in self.tap.errors:
-            self.fail(f"TAP: {message}")
+        for agent in self.taps:
+            for message in agent.driver.errors:
+                self.fail(f"TAP of die {agent.index}: {message}")
+            for message in agent.monitor.errors:
+                self.fail(f"TAP monitor: {message}")
         super().check_phase()
 
     async def scenario(self):
-        await self.tap.start()
+        for agent in self.taps:
+            await agent.start()
         tck_cycles = TCK_PERIOD_PS // PERIOD_PS
-        self.progress(f"die 0: tck running at {TCK_PERIOD_PS / 1000:g} ns, {tck_cycles} clk "
+        self.progress(f"both dies: tck running at {TCK_PERIOD_PS / 1000:g} ns, {tck_cycles} clk "
                       "cycles, trst_n released")
         await self.tap_reset_run("trst_n", "load")
         await self.tap_reset_run("tms", "window")
+        await self.tap_reset_run("tms", "lead-in")
+        await self.tap_reset_run("trst_n", "lead-in")
+
+        # Both monitors must have followed every scan
+        for agent in self.taps:
+            monitor = agent.monitor
+            self.expect(monitor.edges_checked > 0 and monitor.bits_checked > 0,
+                        f"die {agent.index}: the TAP monitor checked {monitor.edges_checked} "
+                        f"tck edges and {monitor.bits_checked} tdo bits")
+            self.progress(f"die {agent.index}: TAP monitor checked tdo_en at "
+                          f"{monitor.edges_checked} tck edges and {monitor.bits_checked} tdo "
+                          "bits against their registers")
 
     # Bridge accesses
 
@@ -2073,7 +2125,8 @@ class StreamTapResetTest(AbortScenarios):
         return self.plan(1, run, sessions, config)
 
     async def tap_reset_run(self, kind, wait):
-        place = "a load wait" if wait == "load" else "an INIT wait of capture window 0"
+        place = {"load": "a load wait", "window": "an INIT wait of capture window 0",
+                 "lead-in": "an INIT wait of the lead-in"}[wait]
         label = f"{kind} TAP reset of die 0 in {place}"
         configs, packet_cycles = topup_layout(self.channels, self.width)
         run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
@@ -2081,10 +2134,14 @@ class StreamTapResetTest(AbortScenarios):
             sessions = [self.topup(run, 3, checkpoint=1)]
             sent = self.model.init_eff(run, sessions[0]) + self.WITHHELD_SLICE
             abort = (0, -1, "tap")
-        else:
+        elif wait == "window":
             sessions = [self.topup(run, 2, checkpoint=1)]
             sent, _ = self.init_split(run, sessions[0])
             abort = (0, 0, "tap")
+        else:
+            sessions = [self.topup(run, 2, checkpoint=1)]
+            sent = self.model.init_eff(run, sessions[0]) // 2
+            abort = (0, -1, "tap")
         self.with_goldens(run, sessions)
         plan = self.plan(0, run, sessions, configs[0], abort=abort)
         other = self.neighbour(configs[1])
@@ -2097,10 +2154,12 @@ class StreamTapResetTest(AbortScenarios):
         await self.program(1, other.run, other.sessions)
         self.progress(f"{label}: {len(writes)} registers of die 0 written through the TAP")
 
-        # Start die 1 over APB and die 0 through the bridge
+        # Start die 1 over APB and die 0 through the bridge, and use die 1's TAP meanwhile
         await self.start(other)
         self.schedule(other, stream.topup_words(self.model, other.run, other.sessions),
                       self.take_edges(other))
+        other_kind = next(name for name in self.RESET_KINDS if name != kind)
+        neighbour_tap = cocotb.start_soon(self.neighbour_tap(other_kind, label))
         earliest, latest = await self.bridge_start(plan, label)
         words = stream.topup_words(self.model, run, sessions)
         if wait == "load":
@@ -2115,11 +2174,13 @@ class StreamTapResetTest(AbortScenarios):
             while len(self.test_pulses(die, 0, plan.start_edge)) < self.WITHHELD_SLICE:
                 await Timer(16 * PERIOD_PS, unit="ps")
             await Timer(self.WAIT_CYCLES * PERIOD_PS, unit="ps")
-        else:
+        elif wait == "window":
             window = await self.window_of_run(plan, label)
             if window is None:
                 return
             await self.place_tms_reset(window[0], label)
+        else:
+            await self.lead_in_wait(plan, sent, label)
         for index in range(2):
             self.expect(self.die(index).logs["cut_test_mode"].value_at(now()),
                         f"{label}: die {index} is not in test mode before the TAP reset")
@@ -2130,14 +2191,20 @@ class StreamTapResetTest(AbortScenarios):
         if wait == "load":
             self.check_pulses(plan, label, shift_pulses=self.WITHHELD_SLICE)
             self.check_exit(plan, label, pending)
-        else:
+        elif wait == "window":
             w0, q = window
             self.expect(w0 - 1 <= pending[0] and pending[1] <= q - 1, f"{label}: the abort is "
                         f"pending from {pending[0]} to {pending[1]}, not inside the window from "
                         f"{w0} to {q - 1}")
             self.check_pulses(plan, label, last_load=0, last_window=True)
             self.check_exit(plan, label, pending, q)
-        self.check_start(plan, label, earliest, latest)
+        else:
+            self.check_pulses(plan, label, shift_pulses=0)
+            self.check_exit(plan, label, pending)
+        if wait == "lead-in":
+            self.check_entry(plan, label, earliest, latest)
+        else:
+            self.check_start(plan, label, earliest, latest)
         self.check_quiet_channels(plan, label)
         await self.check_results(plan, label)
         await self.check_stream_status(plan, label, rx=sent, tx=0)
@@ -2155,11 +2222,83 @@ class StreamTapResetTest(AbortScenarios):
         self.expect(node == plan.config.node_word(), f"{label}: STREAM_NODE through SIB 8 "
                     f"{node:#x}, expected {plan.config.node_word():#x}")
 
-        # Die 1 runs to its end as if nothing happened
+        # Die 1 runs to its end as if nothing happened, its own TAP reset included
+        await neighbour_tap
         await self.wait_idle(1, self.run_cycles(other.run, other.sessions, other.config))
         await self.check_neighbour(other, label)
         self.progress(f"{label}: die 0 aborted, die 1 ran its {other.sessions[0].patterns} "
-                      "patterns")
+                      f"patterns through a {other_kind} TAP reset of its own")
+
+    async def lead_in_wait(self, plan, sent, label):
+        """Wait until INIT word sent of the lead-in is overdue by WAIT_CYCLES, and check that
+        die 0 has taken every word sent and has not pulsed."""
+        die = self.die(plan.die)
+        due = plan.start_edge + self.take_edges(plan)[sent] + self.WAIT_CYCLES
+        while die.clock.edge < due:
+            await Timer(4 * PERIOD_PS, unit="ps")
+        taken = await die.apb.read(regs.STREAM_RX_COUNT)
+        self.expect(taken == sent, f"{label}: STREAM_RX_COUNT {taken} at edge {die.clock.edge}, "
+                    f"{sent} INIT words sent")
+        pulses = [self.test_pulses(die, domain, plan.start_edge)
+                  for domain in range(self.params["NUM_DOMAINS"])]
+        self.expect(not any(pulses), f"{label}: shift pulses at {pulses} before the first "
+                    "INIT step was complete")
+        self.progress(f"{label}: {taken} of {self.model.init_eff(plan.run, plan.sessions[0])} "
+                      f"INIT words taken, INIT word {sent} overdue at edge {die.clock.edge}")
+
+    async def neighbour_tap(self, kind, label):
+        """Capture IDCODE and BYPASS on die 1's TAP and read STATUS through its bridge while
+        its run started over APB is busy, then reset the TAP, which the run must ignore."""
+        agent = self.taps[1]
+        tap, port = agent.driver, agent.port
+        die = self.die(1)
+        label = f"{label}, die 1's TAP"
+
+        # IDCODE is the instruction after a TAP reset
+        if tap.instruction != IDCODE:
+            await tap.scan_ir(IDCODE)
+        scan = await tap.scan_dr(tap.rng.getrandbits(IDCODE_LENGTH), IDCODE_LENGTH)
+        self.expect(scan.captured == IDCODE_VALUE, f"{label}: IDCODE captured "
+                    f"{scan.captured:#010x}, expected {IDCODE_VALUE:#010x}")
+
+        # BYPASS by its own code and by a code that no instruction has
+        unlisted = tap.rng.choice([code for code in range(16) if code not in (IDCODE, IJTAG,
+                                                                              BYPASS)])
+        for code in (BYPASS, unlisted):
+            await tap.scan_ir(code)
+            scan = await tap.scan_dr(tap.rng.getrandbits(1), 1)
+            self.expect(scan.captured == 0, f"{label}: instruction {code:04b} captured "
+                        f"{scan.captured} in a one-bit bypass register")
+
+        # STATUS through the bridge shows a busy run that was not started from the TAP
+        sib, offset = window_of(regs.STATUS)
+        await port.open_sibs({sib})
+        segment = await port.access(sib, Request(False, offset))
+        busy = segment.data & regs.STATUS_BUSY and not segment.data & regs.STATUS_FROM_TAP
+        self.expect(segment.status == STATUS_DONE and busy, f"{label}: bridge read of STATUS "
+                    f"ended {segment.status_name} with {segment.data:#x}, expected done, busy "
+                    "and not started from the TAP")
+
+        # Reset the TAP in the middle of the run
+        self.expect(die.logs["cut_test_mode"].value_at(now()), f"{label}: die 1 is not in "
+                    f"test mode before its {kind} TAP reset")
+        edge = die.clock.edge
+        if kind == "trst_n":
+            await tap.assert_trst()
+            await tap.idle(4)
+            await tap.release_trst()
+        else:
+            entered = await tap.reset_tms()
+            self.expect(entered is not None, f"{label}: five TMS-high cycles did not reach "
+                        "Test-Logic-Reset")
+
+        # The reset gave back IDCODE and closed the SIBs
+        scan = await tap.scan_dr(tap.rng.getrandbits(IDCODE_LENGTH), IDCODE_LENGTH)
+        self.expect(scan.captured == IDCODE_VALUE, f"{label}: IDCODE captured "
+                    f"{scan.captured:#010x} after the TAP reset")
+        await port.scan()
+        self.progress(f"{label}: IDCODE, BYPASS, instruction {unlisted:04b} and a bridge read "
+                      f"of STATUS {segment.data:#x}, {kind} TAP reset at edge {edge}")
 
     async def window_of_run(self, plan, label):
         """(W0, Q) of window 0 of die 0's run. START through the bridge is known only to a
@@ -2225,6 +2364,22 @@ class StreamTapResetTest(AbortScenarios):
         start = first[0] - offset
         self.expect(earliest <= start <= latest, f"{label}: the first shift pulse at edge "
                     f"{first[0]} puts START at {start}, outside {earliest} to {latest}")
+
+    def check_entry(self, plan, label, earliest, latest):
+        """The last mission pulse of cut_clk, at the test entry edge T0, puts START between
+        the APB reads around it, for a run that never reached its first shift pulse."""
+        die = self.die(plan.die)
+        since = plan.start_edge - 64
+        entered = die.logs["cut_test_mode"].bit_rises(0, since)
+        if not self.expect(entered, f"{label}: cut_test_mode never rose"):
+            return
+        mission = die.logs["cut_clk"].bit_rises(0, since, entered[0])
+        if not self.expect(mission, f"{label}: no mission pulse before test mode"):
+            return
+        start = mission[-1] - stream.StreamRunTimeline(plan.run, plan.sessions, self.params,
+                                                       plan.config).entry()
+        self.expect(earliest <= start <= latest, f"{label}: the last mission pulse at edge "
+                    f"{mission[-1]} puts START at {start}, outside {earliest} to {latest}")
 
     async def check_node(self, plan, label):
         apb = self.die(plan.die).apb
