@@ -96,7 +96,11 @@ class BusMonitor(uvm_component):
 
     async def run_phase(self):
         await power_on_reset()
-        dut = cocotb.top
+        await self.follow(cocotb.top, current_cycle)
+
+    async def follow(self, dut, edge_of):
+        """Sample the bus ports of dut, naming each cycle by edge_of(), the index of the last
+        rising edge of dut.clk."""
         while True:
             # Sample once the collars' lockup latches, open from this edge, have settled
             await FallingEdge(dut.clk)
@@ -105,7 +109,7 @@ class BusMonitor(uvm_component):
                 self.previous_op = OP_NOP
                 continue
             self.cycles += 1
-            edge = current_cycle()
+            edge = edge_of()
             op = read_value(dut.mbist_cmd_op)
             fields = [read_value(getattr(dut, name)) for name in BUS_FIELDS]
             chain_si = read_value(dut.mbist_chain_si)

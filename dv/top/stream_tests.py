@@ -6,6 +6,7 @@ import zlib
 from dataclasses import replace
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import Combine, FallingEdge, RisingEdge, Timer
 
@@ -13,16 +14,16 @@ from dv.model import config_check, regs, stream, timeline
 from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.lbist_model import LbistModel, RunResult
-from dv.model.mbist import Collar, CollarConfig, MbistModel
+from dv.model.mbist import READ, SHIFT, WRITE, Collar, CollarConfig, MbistModel
 from dv.model.regs import Globals, ResultRecord, Session, StreamConfig
 from dv.top.builds import STREAM_BUILDS
 from dv.top.checked_test import CheckedTest
 from dv.top.jtag_agent import (BYPASS, IDCODE, IDCODE_LENGTH, IDCODE_VALUE, IJTAG, NUM_SIBS,
                                STATUS_DONE, TCK_PERIOD_PS, JtagAgent, JtagDriver, JtagMonitor,
                                Request, window_of)
-from dv.top.mbist_agent import MemoryPorts
+from dv.top.mbist_agent import BusMonitor, MemoryPorts
 from dv.top.mbist_tests import MATS_PLUS, TEST, MbistTest, memory_pulse_edges, stuck
-from dv.top.stream_env import PERIOD_PS, StreamEnv, now
+from dv.top.stream_env import PERIOD_PS, EdgeLog, StreamEnv, now
 
 SIM_TIMEOUT_MS = 40
 POLL_CYCLES = 64
@@ -1988,6 +1989,17 @@ class DieJtagAgent(JtagAgent):
         await super().start(period_ps)
 
 
+class DieBusMonitor(BusMonitor):
+    """The memory command bus monitor of one die, started by the test after power-on."""
+
+    async def run_phase(self):
+        pass
+
+    def start(self, die):
+        block = getattr(cocotb.top, f"u_die{die.index}")
+        cocotb.start_soon(self.follow(block, lambda: die.clock.edge))
+
+
 class DieMemoryPorts(MemoryPorts):
     """Fault tables of one die's testbench memories."""
 
@@ -2401,21 +2413,43 @@ class StreamMemorySessionTest(StreamTest):
 
     plant = MbistTest.plant
     mem_session = MbistTest.mem_session
+    compare_ops = MbistTest.compare_ops
+    compare_chain = MbistTest.compare_chain
 
     def build_phase(self):
         super().build_phase()
         self.memories = self.one_build("the memories").build.memories
         self.ports = DieMemoryPorts(self.memories, 0)
+        self.buses = [DieBusMonitor(f"mbist_bus{index}", self) for index in range(2)]
         collars = [Collar(CollarConfig(m.addr_width, m.data_width, m.col_mux, m.read_latency,
                                        m.spare_rows, m.spare_cols)) for m in self.memories]
         self.mbist = MbistModel(self.params, collars)
         self.model = LbistModel({**self.params, **self.cut_model.model_params()},
                                 mbist=self.mbist)
 
+    def check_phase(self):
+        for index, bus in enumerate(self.buses):
+            for message in bus.errors:
+                self.fail(f"die {index} bus: {message}")
+        super().check_phase()
+
+    @property
+    def num_mems(self):
+        return len(self.memories)
+
     async def scenario(self):
         label = "memory session beside a top-up"
         memory = self.memories[0]
         await self.plant(0, [stuck(memory.rows // 3, memory.data_width - 2, 1)])
+
+        # Follow the command bus and the memory select of both dies
+        selects = []
+        for index, bus in enumerate(self.buses):
+            die = self.die(index)
+            bus.start(die)
+            selects.append(EdgeLog(getattr(cocotb.top, f"u_die{index}").mbist_mem_sel,
+                                   die.clock))
+            cocotb.start_soon(selects[-1].watch())
 
         # Die 0's in and out parts come first, die 1's in part after them
         part = self.channels + 1
@@ -2436,6 +2470,7 @@ class StreamMemorySessionTest(StreamTest):
         await self.program(1, other_run, other_sessions)
 
         # Start both dies, then put stray words into die 0's in part during its session
+        counts = [self.ports.counts(index) for index in range(self.num_mems)]
         await Combine(cocotb.start_soon(self.start(plan)), cocotb.start_soon(self.start(other)))
         self.schedule(other, stream.topup_words(self.model, other_run, other_sessions),
                       self.take_edges(other))
@@ -2454,6 +2489,7 @@ class StreamMemorySessionTest(StreamTest):
 
         # Die 0 follows the memory session timeline from its fixed test entry
         self.check_memory_edges(plan, label, session, e0)
+        self.check_bus(plan, label, session, e0, counts, selects)
         await self.check_results(plan, label)
         await self.check_window(plan, label)
         status = await die.apb.read(regs.STATUS)
@@ -2494,6 +2530,60 @@ class StreamMemorySessionTest(StreamTest):
             self.expect(observed == expected, f"{label}: cut_clk[{domain}] pulsed "
                         f"{len(observed)} times from {observed[:1]}, expected {len(expected)} "
                         f"from {expected[:1]}")
+
+    def check_bus(self, plan, label, session, e0, counts, selects):
+        """Every operation and chain bit on die 0's command bus against the model, from bus
+        cycle 0 at E0 + MBIST_PIPE + 2, the reads and writes that reach each memory, and
+        mbist_mem_sel. Die 1's bus carries no operation and selects no memory."""
+        cycles = self.mbist.bus_cycles(session)
+        positions = np.flatnonzero(cycles["op"] != 0)
+        observed = self.buses[0].since(plan.start_edge)
+        first = e0 + self.params["MBIST_PIPE"] + 2
+        if not self.expect(len(observed) == len(positions), f"{label}: {len(observed)} bus "
+                           f"operations, the model gives {len(positions)}"):
+            return
+        self.expect(observed[0].edge == first + int(positions[0]), f"{label}: the first "
+                    f"operation is after edge {observed[0].edge}, the model puts it after "
+                    f"{first + int(positions[0])} (E0 at {e0})")
+        self.compare_ops(label, observed, cycles, positions)
+
+        # Chain bits against the words of the model's result chain
+        outcome = plan.result.sessions[0].trace
+        shifts = int(np.count_nonzero(cycles["op"] == SHIFT))
+        chain = self.buses[0].chain_since(plan.start_edge)
+        self.expect(len(chain) == shifts, f"{label}: {len(chain)} chain bits, the model "
+                    f"gives {shifts}")
+        self.compare_chain(label, "mbist_chain_so", [bit for _, bit in chain], outcome.received)
+        self.compare_chain(label, "mbist_chain_si", [bit for bit, _ in chain], outcome.sent)
+
+        # Reads and writes that reached each selected memory
+        for memory in range(self.num_mems):
+            expected = [0, 0]
+            if (session.mem_set >> memory) & 1:
+                inside = cycles["addr"] < self.memories[memory].depth
+                expected = [int(np.count_nonzero((cycles["op"] == op) & inside))
+                            for op in (READ, WRITE)]
+            now_counts = self.ports.counts(memory)
+            delta = [now_counts[0] - counts[memory][0], now_counts[1] - counts[memory][1]]
+            self.expect(delta == expected, f"{label}: memory {memory} took {delta[0]} reads and "
+                        f"{delta[1]} writes, the model gives {expected}")
+
+        # mbist_mem_sel holds the session's set up to the end edge and clears at the next
+        die = self.die(plan.die)
+        end = e0 + self.mbist.timing(session).end_edge
+        held = selects[0].value_at(die.clock.edge_time(end))
+        cleared = selects[0].value_at(die.clock.edge_time(end + 1))
+        self.expect(held == session.mem_set and cleared == 0, f"{label}: mbist_mem_sel "
+                    f"{held:#x} after edge {end} and {cleared:#x} after edge {end + 1}, "
+                    f"expected {session.mem_set:#x} and 0")
+
+        # The top-up die keeps its bus idle
+        other = self.buses[1]
+        self.expect(not other.ops and not selects[1].high_since(0), f"{label}: die 1's bus "
+                    f"carried {len(other.ops)} operations, first {other.ops[:1]}, and "
+                    f"mbist_mem_sel changed to {selects[1].high_since(0)[:1]}")
+        self.progress(f"{label}: {len(observed)} bus operations and {len(chain)} chain bits "
+                      f"equal to the model, die 1's bus idle for {other.cycles} cycles")
 
     async def check_window(self, plan, label):
         apb = self.die(plan.die).apb
