@@ -2583,7 +2583,7 @@ class StreamMemorySessionTest(StreamTest):
                     f"carried {len(other.ops)} operations, first {other.ops[:1]}, and "
                     f"mbist_mem_sel changed to {selects[1].high_since(0)[:1]}")
         self.progress(f"{label}: {len(observed)} bus operations and {len(chain)} chain bits "
-                      f"equal to the model, die 1's bus idle for {other.cycles} cycles")
+                      f"compared with the model, die 1's bus followed for {other.cycles} cycles")
 
     async def check_window(self, plan, label):
         apb = self.die(plan.die).apb
