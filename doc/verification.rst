@@ -391,16 +391,29 @@ same pulses, counted from the first, as in the stream run.
      - ``stream_small``
      - a top-up run on die 0 configured and started through the TAP and the bridge,
        beside a top-up run on die 1 started over APB, aborted by ``trst_n`` in a load
-       wait and by five ``tms`` cycles in an INIT wait on a capture slot: abort source 2,
+       wait, by five ``tms`` cycles in an INIT wait on a capture slot, and by each of the
+       two in an INIT wait of the lead-in (INIT word 4 of 8 withheld, the exit at ``A`` + 3
+       with no pulse, START placed by the last mission pulse at ``T0``): abort source 2,
        the exit edge, pulses and records of both dies, stream registers and status of
-       die 0 unchanged, and the first APB and bridge accesses after the reset
+       die 0 unchanged, and the first APB and bridge accesses after the reset. During each
+       of die 1's runs its TAP captures IDCODE, BYPASS by code 1111 and by an unlisted
+       code, reads ``STATUS`` (busy, not started from the TAP) through the bridge and is
+       reset by the other kind of TAP reset, which the run ignores. A TAP monitor on each
+       die checks ``tdo_en`` against the TAP state, ``tdo`` low while ``tdo_en`` is low,
+       both changing only at falling ``tck`` edges, and every ``tdo`` bit in Shift-IR and
+       Shift-DR against the register that the capture selected: Capture-IR 0101, the
+       IDCODE value, the bypass bit, the SIB bits and the request and reserved bits of
+       every open segment, and ``tdi`` after the register's length
    * - ``StreamMemorySessionTest``
      - ``stream_small``
      - a memory test session (MATS+, one stuck cell) on die 0 with its channel source on
        the stream and eight stray words in its in part, beside a top-up run on die 1:
-       records and memory window words equal to the model, ``STREAM_RX_COUNT`` and
-       ``STREAM_TX_COUNT`` zero, no out part with data, ``chan_out`` and ``chan_strobe``
-       low
+       records and memory window words equal to the model, every operation and field of
+       die 0's command bus at its model cycle from ``E0`` + ``MBIST_PIPE`` + 2, every
+       ``mbist_chain_si`` and ``mbist_chain_so`` bit, the reads and writes that reach the
+       memory, ``mbist_mem_sel`` up to the session's end, die 1's bus idle with no memory
+       selected, ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT`` zero, no out part with data,
+       ``chan_out`` and ``chan_strobe`` low
 
 The builds keep the chains short. ``stream_small`` is the small build with 16-cell chains
 and its bus at 32 lanes, ``stream_small8`` the same with the 8 lanes that the small build

@@ -447,12 +447,17 @@ limit and the APB reset rule were added, which add a few gates.
   die's run (after its first load), and the large die's re-run compares 136 raw words at
   `DIV` 4 with no planted fault. The full 512 chains of 1,024 cells are not simulated in
   stream mode. A top-up run on die 0 that is configured and started through the TAP is aborted by
-  `trst_n` in a load wait and by five TMS-high cycles in an INIT wait on a capture slot,
-  and a memory test session with a stuck cell runs on die 0 with its node enabled, each
-  beside a top-up run on die 1 (`StreamTapResetTest`, `StreamMemorySessionTest`). A TAP
-  reset in an INIT wait of the lead-in is not tested. On the two-die bench the TAP
-  monitor does not check `tdo` and `tdo_en`, because it is written for the one-die bench,
-  and the memory command bus is not compared with the model.
+  `trst_n` in a load wait, by five TMS-high cycles in an INIT wait on a capture slot and
+  by each of the two in an INIT wait of the lead-in, and a memory test session with a
+  stuck cell runs on die 0 with its node enabled, each beside a top-up run on die 1
+  (`StreamTapResetTest`, `StreamMemorySessionTest`). Only die 0 runs a TAP-started run or
+  a memory session in stream mode, and only a MATS+ test session. Die 1's TAP is used
+  and reset only during its own runs started over APB. The TAP monitors of both dies, and
+  their check of every shifted `tdo` bit, run only in `StreamTapResetTest`, because the
+  other stream tests leave `tck` stopped or, in `StreamRawResetTest`, drive it by hand.
+  The one-die TAP tests do not switch that bit check on. The monitor cannot know the
+  write, offset, data and status fields of a segment, which the JTAG driver's own
+  segment model checks in each scan that it drives.
 - The maximum delay on the stream crossings between `clk` and `ssn_clk` and the
   constraints of `cut_iso`, `cut_domain_test` and `rst_domains` are timed after routing on
   the small and reduced large builds, and before placement only on the whole large build.
