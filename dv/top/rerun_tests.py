@@ -373,8 +373,8 @@ class RerunFillTest(RerunTest):
 
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunAbortTest(RerunTest):
-    """ABORT in a raw unload, in a load and in the fast-forward, and a TAP reset in a
-    TAP-started re-run."""
+    """ABORT in a raw unload, in a load, in a capture window and in the fast-forward, and a
+    TAP reset in a TAP-started re-run."""
 
     async def stop_in_raw_unload(self, label, source):
         run = self.run_fields()
@@ -468,9 +468,73 @@ class RerunAbortTest(RerunTest):
                       f"{steps} steps, stop at edge {report.stop_edge}")
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
+    async def abort_in_window(self, label, last):
+        """ABORT between the capture pulses of a re-run window. The window keeps every
+        pulse and the raw unload of its pattern still runs before the exit. With last set,
+        the window is that of the interval's last pattern, so the re-run has run to its
+        end, and the BIST session after it must not start."""
+        pulses = dict(pulse_count=[3, 2] + [1] * 6, pulse_start=[0, 1] + [0] * 6)
+        if last:
+            run = self.run_fields(sessions=3, se_pre=3, se_post=2)
+            target = self.session(patterns=3, checkpoint=1, **pulses)
+            after = self.session(patterns=2, seed_base=1, golden_base=3)
+            sessions = [target, self.rerun_session(0, 1), after]
+            index = 1
+        else:
+            run = self.run_fields(se_pre=3, se_post=2)
+            target = self.session(patterns=4, checkpoint=2, **pulses)
+            sessions = [self.rerun_session(1, 0), target]
+            index = 0
+        self.with_goldens(run, sessions)
+        words = self.chan_in_words(run, sessions)
+        result = self.model.run(run, sessions, self.cut_model, abort=(index, 0, "key"))
+        record = result.records[index]
+        self.expect(record.ran != record.aborted and record.ran == last,
+                    f"{label}: the model gives {record} for the aborted re-run")
+        await self.program(run, sessions)
+        self.start_feeder(words)
+        start_edge = await self.start()
+
+        # Find the re-run's first shift pulse
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge, limit_cycles=self.rerun_cycles(run, sessions))
+        if index:
+            bist = timeline.LoadTimeline.for_session(run, target, self.params)
+            last_pulse = anchor + max(max(timeline.session_clock_edges(
+                bist, target.patterns, d) or [0]) for d in range(self.params["NUM_DOMAINS"]))
+            anchor = await self.next_pulse(last_pulse,
+                                           limit_cycles=self.rerun_cycles(run, sessions))
+
+        # Complete the key after the first capture pulse of the window
+        line = timeline.RerunTimeline.for_rerun(run, target, self.params)
+        inside = anchor + line.capture_slot(1)
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY, at_edge=inside - 3)
+        stop_edge = transfer.complete_edge
+        window = (anchor + line.capture_slot(0), anchor + line.capture_slot(line.nslot - 1))
+        self.expect(window[0] < stop_edge <= window[1],
+                    f"{label}: ABORT at edge {stop_edge} is not between the first and the last "
+                    f"capture pulse of the window ({window[0]} to {window[1]})")
+
+        # Expect the window and its raw unload, then the exit
+        await self.wait_idle(self.rerun_cycles(run, sessions))
+        self.stop_feeder()
+        plan = self.rerun_plan(run, sessions, result, start_edge, abort=(index, 0, True))
+        report = await self.finish(plan, label)
+        info = await self.regs.read(regs.ERROR_INFO)
+        self.expect((info >> 12) & 7 == regs.ABORT_KEY_SOURCE,
+                    f"{label}: ERROR_INFO {info:#x}, expected abort source "
+                    f"{regs.ABORT_KEY_SOURCE}")
+        self.progress(f"{label}: ABORT at edge {stop_edge} in the window from edge "
+                      f"{anchor + line.w0}, {report.raw_bits_checked} raw bits checked, "
+                      f"record {'ran' if record.ran else 'aborted'}, sticky "
+                      f"{self.mirror.sticky:#x}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
     async def jtag_scenario(self):
         await self.stop_in_raw_unload("ABORT in a raw unload", "key")
         await self.abort_in_load()
+        await self.abort_in_window("ABORT in a re-run capture window", last=False)
+        await self.abort_in_window("ABORT in the last re-run capture window", last=True)
         await self.abort_in_fast_forward()
         await self.stop_in_raw_unload("TAP reset in a TAP-started re-run", "tap")
 
