@@ -271,18 +271,33 @@ class RerunTest(JtagTest):
                           f"{report.raw_bits_checked} raw bits checked, failing cells "
                           f"{sorted(cells)[:6]}{' ...' if len(cells) > 6 else ''}")
 
+    def compare_si(self, label, original, replayed, first, end):
+        """Expect the re-run's loads to shift the cut_si slices of the original run's loads
+        first to end - 1."""
+        original = original[first:end]
+        self.expect(len(original) == end - first and original == replayed,
+                    f"{label}: the re-run's cut_si stream differs from the original "
+                    f"run's in loads {first} to {end - 1}")
+        self.progress(f"{label}: loads {first} to {end - 1} shift the same cut_si "
+                      f"stream in the original run and in the re-run")
+
     async def diagnose_flow(self, target, label, div_sel=0, via=("apb", "tap")):
         """Fail the target session, then re-run its first failing interval as session 0
         with the target moved to session 1, which is not part of the run."""
         run = self.run_fields(div_sel=div_sel)
-        interval, _, lead_in = await self.original_run(run, target, f"{label}: BIST session")
+        interval, original, lead_in = await self.original_run(run, target,
+                                                              f"{label}: BIST session")
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         sessions = [self.rerun_session(1, interval), target]
         run.sessions = 1
+        first, end = config_check.rerun_patterns(target, interval)
         results = []
         for route in via:
-            results.append(await self.rerun(run, sessions, f"{label}: re-run over {route}",
-                                            via=route, lead_in=lead_in))
+            route_label = f"{label}: re-run over {route}"
+            results.append(await self.rerun(run, sessions, route_label, via=route,
+                                            lead_in=lead_in))
+            self.compare_si(route_label, original.si_slices.get(0, []),
+                            results[-1][1].si_slices.get(0, []), first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         return results
 
@@ -292,7 +307,8 @@ class RerunTest(JtagTest):
 
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunDiagnosisTest(RerunTest):
-    """A failing session, its first failing interval re-run over APB and over the TAP."""
+    """A failing session, its first failing interval re-run over APB and over the TAP, and
+    the cut_si stream of each re-run compared with the failing run's."""
 
     async def jtag_scenario(self):
         target = self.session(patterns=8, reseed=3, checkpoint=2, fill=2, **ONE_PULSE)
@@ -316,7 +332,8 @@ class RerunSweepTest(RerunTest):
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunDivTest(RerunTest):
     """Re-runs after their target in one run, at DIV 2, 4 and 8, of interval 0, of an
-    interval that starts on a reseed, of one between reseeds and of the last interval."""
+    interval that starts on a reseed, of one between reseeds and of the last interval,
+    each with its cut_si stream compared with the target's."""
 
     CASES = [
         # label, DIV select, SE_PRE, SE_POST, target fields, interval
@@ -338,7 +355,9 @@ class RerunDivTest(RerunTest):
             on_seed = reseed and first % reseed == 0
             self.progress(f"{label}: patterns {first} to {end - 1}, "
                           f"{'on a reseed' if on_seed or first == 0 else 'between reseeds'}")
-            await self.rerun(run, sessions, label)
+            _, report = await self.rerun(run, sessions, label)
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
 
@@ -358,13 +377,8 @@ class RerunFillTest(RerunTest):
             self.with_goldens(run, sessions)
             _, report = await self.rerun(run, sessions, label)
             first, end = config_check.rerun_patterns(target, 2)
-            original = report.si_slices.get(0, [])[first:end]
-            replayed = report.si_slices.get(1, [])
-            self.expect(len(original) == end - first and original == replayed,
-                        f"{label}: the re-run's cut_si stream differs from the original "
-                        f"run's in loads {first} to {end - 1}")
-            self.progress(f"{label}: loads {first} to {end - 1} shift the same cut_si "
-                          f"stream in the original run and in the re-run")
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
 
@@ -524,6 +538,10 @@ class RerunAbortTest(RerunTest):
         self.expect((info >> 12) & 7 == regs.ABORT_KEY_SOURCE,
                     f"{label}: ERROR_INFO {info:#x}, expected abort source "
                     f"{regs.ABORT_KEY_SOURCE}")
+        if index:
+            first, end = config_check.rerun_patterns(target, 1)
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
         self.progress(f"{label}: ABORT at edge {stop_edge} in the window from edge "
                       f"{anchor + line.w0}, {report.raw_bits_checked} raw bits checked, "
                       f"record {'ran' if record.ran else 'aborted'}, sticky "
