@@ -98,7 +98,8 @@ class SweepCutModel:
         """Apply the pulse schedule to load_state [patterns, cells].
 
         tp_ctrl_en is a bit mask. x_src is None for X, an int for one value
-        in every pattern, or an int array with one value per pattern.
+        in every pattern, an int array with one value per pattern, or an int
+        array [patterns, slots] with one value per capture slot.
         domain is None in a whole-chip run. In a run of one domain it names
         the isolated domain, and a neighbour value that crosses into or out
         of it reads 0. Returns the captured state with values 0, 1 and 2 (X).
@@ -114,12 +115,7 @@ class SweepCutModel:
         else:
             tp_bits = np.zeros(self.num_cells, dtype=np.int64)
         tp_bits = tp_bits.astype(bool)[np.newaxis, :]
-        if x_src is None:
-            x_value = np.zeros(patterns, dtype=bool)
-            x_known = np.zeros(patterns, dtype=bool)
-        else:
-            x_value = (np.broadcast_to(np.asarray(x_src), (patterns,)) & 1).astype(bool)
-            x_known = np.ones(patterns, dtype=bool)
+        x_value, x_known = self.x_planes(x_src, patterns, len(pulse_schedule))
 
         # Clamp the values that cross the isolated domain's boundary
         crossing = self.cell_domain != self.cell_domain[self.neighbour]
@@ -128,7 +124,7 @@ class SweepCutModel:
         else:
             crossing[:] = False
 
-        for slot in pulse_schedule:
+        for index, slot in enumerate(pulse_schedule):
             domains = _slot_domains(slot)
             update = np.isin(self.cell_domain, domains)
             neighbour_value = np.where(crossing, False, value[:, self.neighbour])
@@ -136,14 +132,29 @@ class SweepCutModel:
             d_value = value ^ neighbour_value ^ tp_bits
             d_known = known & neighbour_known
             if self.x_index is not None:
-                d_value[:, self.x_index] ^= x_value
-                d_known[:, self.x_index] &= x_known
+                d_value[:, self.x_index] ^= x_value[:, index]
+                d_known[:, self.x_index] &= x_known[:, index]
             if self.fault_cell is not None:
                 d_value[:, self.fault_cell] = bool(self.fault_value)
                 d_known[:, self.fault_cell] = True
             value = np.where(update[np.newaxis, :], d_value, value)
             known = np.where(update[np.newaxis, :], d_known, known)
         return from_planes(value, known)
+
+    @staticmethod
+    def x_planes(x_src, patterns, slots):
+        """Value and known planes [patterns, slots] of the X source at each capture slot."""
+        if x_src is None:
+            return np.zeros((patterns, slots), dtype=bool), np.zeros((patterns, slots), dtype=bool)
+        values = np.asarray(x_src)
+        if values.ndim == 2:
+            if values.shape != (patterns, slots):
+                raise ValueError(f"x_src has shape {values.shape}, expected "
+                                 f"({patterns}, {slots})")
+        else:
+            values = np.broadcast_to(values, (patterns,))[:, np.newaxis]
+            values = np.broadcast_to(values, (patterns, slots))
+        return (values & 1).astype(bool), np.ones((patterns, slots), dtype=bool)
 
 
 # Gate-level capture simulation with kyupy

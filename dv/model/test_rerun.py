@@ -213,6 +213,26 @@ def test_planted_fault_shows_in_its_cell_only():
     progress(f"interval {interval} fails first, the raw streams name only {sorted(cells)}")
 
 
+def test_x_cell_takes_every_pulse_value():
+    model = cut_sim.SweepCutModel(2, 3, 1, 0, 0, 0, 1)
+    zeros = np.zeros((2, model.num_cells), dtype=np.uint8)
+    schedule = [{0}, {0}]
+
+    # Expect the X source of both pulses in the X cell and nothing elsewhere
+    captured = model.capture(zeros, schedule, x_src=np.array([[1, 0], [1, 1]]))
+    assert list(captured[:, model.x_index]) == [1, 0]
+    assert not np.delete(captured, model.x_index, axis=1).any()
+
+    # Check that equal slot values match one value per pattern, and X without values
+    same = model.capture(zeros, schedule, x_src=np.array([[1, 1], [0, 0]]))
+    assert np.array_equal(same, model.capture(zeros, schedule, x_src=np.array([1, 0])))
+    unknown = model.capture(zeros, schedule)
+    assert list(unknown[:, model.x_index]) == [X, X]
+    with pytest.raises(ValueError):
+        model.capture(zeros, schedule, x_src=np.zeros((2, 3), dtype=int))
+    progress("the X cell takes the XOR of the X source at each of its pulses")
+
+
 def test_rerun_records_and_sticky():
     p = params(NUM_CHAINS=4, MAX_CHAIN_LEN=4, NUM_SESSIONS=3)
     model = LbistModel(p)
