@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -12,7 +13,7 @@ from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.regs import Globals, Session
 from dv.top.jtag_tests import JtagTest
-from dv.top.rerun_check import RerunChecker, RerunPlan, failing_cells
+from dv.top.rerun_check import X, RerunChecker, RerunPlan, failing_cells
 from dv.top.run_check import RunPlan, SessionPlan
 from dv.top.tb_env import (
     HALF_PERIOD_PS,
@@ -49,6 +50,7 @@ class RerunTest(JtagTest):
             self.fault_site = (int(faulty.cell_chain[cell]), int(faulty.cell_position[cell]))
         self.chan_in_rng = random.Random(0xD1A6)
         self.feeder = None
+        self.x_log = None
 
     async def scenario(self):
         dut = cocotb.top
@@ -56,6 +58,9 @@ class RerunTest(JtagTest):
         self.chan_out = SignalLog(dut.chan_out)
         cocotb.start_soon(self.chan_out.watch())
         self.checker = RerunChecker(self.env.cut, self.params, self.chan_out)
+        if self.build.cut_x_cell:
+            self.x_log = SignalLog(dut.x_src)
+            cocotb.start_soon(self.x_log.watch())
         self.progress(f"planted fault: chain {self.fault_site[0]} cell {self.fault_site[1]} "
                       f"stuck at {self.build.cut_fault_value}")
         await super().scenario()
@@ -246,7 +251,48 @@ class RerunTest(JtagTest):
         self.expect(not self.extra_strobes, f"{label}: {self.extra_strobes} strobes beyond "
                     "the raw unloads")
         self.diagnose(label, result, free, report)
+        self.check_x_cell(label, run, sessions, result, report)
         return result, report
+
+    def check_x_cell(self, label, run, sessions, result, report):
+        """Compare the X cell's raw bits with the model given the x_src values that the
+        testbench drove at each capture slot of the re-run."""
+        if self.x_log is None:
+            return
+        sweep = self.cut_model.sweep
+        for outcome, anchor in zip(result.sessions, report.anchors):
+            session = sessions[outcome.index]
+            if session.mode != regs.MODE_RERUN or anchor is None:
+                continue
+            trace = outcome.trace
+            done = len(trace.raw_streams)
+            if not (trace.raw_streams == X).any():
+                continue
+            target = config_check.target_session(sessions, session.diag_session)
+            line = timeline.RerunTimeline.for_rerun(run, target, self.params)
+
+            # Sample x_src before every capture slot edge that the timeline gives
+            values = [[self.x_log.before_edge(anchor + k * line.period + line.capture_slot(slot))
+                       for slot in range(len(trace.slots))] for k in range(done)]
+            cut = SweepCutAdapter(sweep, x_src=np.array(values, dtype=np.int64).reshape(
+                done, len(trace.slots)))
+            known = self.model.simulate_rerun(outcome.index, run, session, sessions, cut,
+                                              last_pattern=done - 1).trace.raw_streams
+
+            # Compare the bits that were X before and are known now
+            x_bits = (trace.raw_streams == X) & (known != X)
+            self.expect(np.array_equal(np.where(x_bits, X, known), trace.raw_streams)
+                        and not (known == X).any(),
+                        f"{label}: the model with x_src values changes bits other than X, or "
+                        "leaves X")
+            observed = report.raw_streams[outcome.index][:done]
+            wrong = np.argwhere(x_bits & (observed != known))
+            for pattern, group, bit in wrong[:4]:
+                self.fail(f"{label}: X cell raw bit {bit} of chan_out[{group}] in pattern "
+                          f"{trace.first_pattern + pattern}: {observed[pattern, group, bit]}, "
+                          f"expected {known[pattern, group, bit]} from x_src")
+            self.progress(f"{label}: {int(x_bits.sum())} raw bits of the X cell compared, "
+                          f"x_src bit 0 at the capture slots {[v[0] & 1 for v in values]}")
 
     def diagnose(self, label, result, free, report):
         """Name the failing cells from the observed raw bits against the fault-free response."""
