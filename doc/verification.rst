@@ -165,6 +165,12 @@ must be exactly those that the faulty model predicts. Every run also checks the 
 re-run load, ``chan_strobe`` in exactly the raw unload cycles, and ``chan_out`` low at
 every other time.
 
+The raw bits of the X cell of ``rerun_odd_groups`` are compared too. The testbench logs
+``x_src``, which it drives itself, and gives the model the value of bit 0 before each
+capture slot edge of the pattern timeline. The model then predicts the X cell like any
+other cell. The reference CUT's X sources are not compared, because no re-run build uses
+that CUT.
+
 .. list-table::
    :header-rows: 1
 
@@ -176,12 +182,14 @@ every other time.
      - first failing interval and pattern read from the result record, that interval
        re-run as session 0 with its target outside the run, over APB and through the
        TAP bridge, ``PATTERN_LIVE`` and ``STATUS`` in every raw unload, lead-in within
-       the fast-forward bound
+       the fast-forward bound, and each re-run's ``cut_si`` stream against the failing
+       run's (fill 3/4, separate runs)
    * - ``RerunDivTest``
      - ``rerun_small``
      - re-runs after their target in one run, at DIV 2, 4 and 8, of interval 0, of an
        interval that starts on a reseed, of intervals between reseeds and of the short
-       last interval
+       last interval, each with its ``cut_si`` stream against the target's (fill off and
+       7/8)
    * - ``RerunFillTest``
      - ``rerun_odd_groups``, ``rerun_large``
      - the re-run's ``cut_si`` stream against the original run's at every hold setting,
@@ -190,8 +198,14 @@ every other time.
      - ``rerun_small``
      - ABORT in a raw unload, and a TAP reset in the raw unload of a TAP-started re-run,
        both taking effect when that raw unload has ended, ABORT in a load (that pattern
-       is neither captured nor unloaded) and ABORT in a fast-forward of 1,536 steps (the
-       session ends without a load)
+       is neither captured nor unloaded), ABORT in a fast-forward of 1,536 steps (the
+       session ends without a load), and ABORT between the capture pulses of a window
+       (every pulse kept, that pattern unloaded raw, then the exit). The window case runs
+       once in the first of two patterns (``RES_STATUS`` bit 2) and once in the only
+       pattern of an interval re-run after its target, where the re-run gets bit 0, the
+       BIST session after it does not start, and the ``cut_si`` stream is compared with
+       the target's. Raw bits, records, signatures, ``STICKY``, ``ERROR_INFO`` and the
+       exit are checked against the model
    * - ``RerunResetTest``
      - ``rerun_small``
      - ``rst_n`` in a raw unload with every output at its reset value, an access in the
@@ -204,29 +218,14 @@ every other time.
      - ``rerun_two_cells`` (one chain of two cells on 3 channels, so two channels have no
        group), ``rerun_odd_groups`` (7 unequal chains on 3 channels, with the X cell),
        ``rerun_large`` (the large build with 64 chains of 48 cells)
-     - a failing session and the re-run of its first failing interval over APB
+     - a failing session and the re-run of its first failing interval over APB, with
+       the re-run's ``cut_si`` stream against the failing run's
 
 A build with one session cannot run a re-run, because the target must be a BIST session
 other than the re-run itself, so ``rerun_two_cells`` has two sessions.
 
 ``RerunDiagnosisTest`` and ``RerunAbortTest`` run in simulations of their own, because a
-failed bound assertion stops the simulation, and both are known failures (strict
-expected failures in ``dv/top/test_rerun.py``):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Failure
-   * - ``RerunDiagnosisTest``
-     - ``bdf_bridge_checker`` reports ``bridge_done_to_waiting`` after the re-run over
-       APB has passed, when the re-run is started through the TAP bridge.
-   * - ``RerunAbortTest``
-     - ``bdf_exit_checker`` reports ``exit_abort_bounded`` for an ABORT in the middle of
-       a raw unload. The checker allows one pattern period from ABORT to ``rst_req``,
-       but the specification lets a raw unload end first, which takes ``U`` x ``DIV``
-       cycles. The checker needs a re-run allowance, which has not been made.
+failed bound assertion stops the simulation.
 
 Streaming scan tests
 --------------------
@@ -1039,7 +1038,7 @@ Corner cases
    * - reseed in the same window as a checkpoint
      - ``ReseedCheckpointTest``
    * - abort during capture
-     - ``AbortTest`` and ``dv/units/seq``
+     - ``AbortTest``, ``RerunAbortTest`` (re-run windows) and ``dv/units/seq``
    * - TAP reset in mid-session
      - ``TapStartTest`` and ``dv/units/seq``
    * - a single chain of two cells

@@ -393,10 +393,13 @@ limit and the APB reset rule were added, which add a few gates.
   proof runs but is undecided within its 1,200 s limit, and within 3,000 s in a trial.
 - M17 is equivalent by argument only and waived, because its eqy proof does not finish
   within 600 s.
-- Raw bits from X cells are not compared in the re-run tests, because Verilator drives
-  the X sources with random values. An abort during a re-run's capture window is tested
-  in the sequencer unit bench only, and the re-run's `cut_si` comparison with the
-  original run runs on the odd-groups and reduced large builds, not on the small build.
+- The re-run tests compare the raw bits of an X cell only on `rerun_odd_groups`, the one
+  re-run build whose CUT has an X cell. Its domain pulses once per pattern there, so 12
+  such bits are compared in all, and a capture with several X source values in one
+  window is tested in the model tests only. An abort in a re-run's capture window is
+  tested at the top level with the ABORT key at `DIV` 2, not with the timeout or a TAP
+  reset. On the small build the re-run's `cut_si` stream is compared with the original
+  run's at fill off, 3/4 and 7/8, not at 1/2 and 15/16.
 - The specification says nothing about a reset of one side of a stream FIFO alone,
   because `rst_n` resets both sides in the block. The FIFO unit bench
   (`dv/units/async_fifo`) resets each side alone as well and accepts any held word until
