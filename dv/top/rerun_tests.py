@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -12,7 +13,7 @@ from dv.model.adapters import SweepCutAdapter
 from dv.model.cut_sim import SweepCutModel
 from dv.model.regs import Globals, Session
 from dv.top.jtag_tests import JtagTest
-from dv.top.rerun_check import RerunChecker, RerunPlan, failing_cells
+from dv.top.rerun_check import X, RerunChecker, RerunPlan, failing_cells
 from dv.top.run_check import RunPlan, SessionPlan
 from dv.top.tb_env import (
     HALF_PERIOD_PS,
@@ -49,6 +50,7 @@ class RerunTest(JtagTest):
             self.fault_site = (int(faulty.cell_chain[cell]), int(faulty.cell_position[cell]))
         self.chan_in_rng = random.Random(0xD1A6)
         self.feeder = None
+        self.x_log = None
 
     async def scenario(self):
         dut = cocotb.top
@@ -56,6 +58,9 @@ class RerunTest(JtagTest):
         self.chan_out = SignalLog(dut.chan_out)
         cocotb.start_soon(self.chan_out.watch())
         self.checker = RerunChecker(self.env.cut, self.params, self.chan_out)
+        if self.build.cut_x_cell:
+            self.x_log = SignalLog(dut.x_src)
+            cocotb.start_soon(self.x_log.watch())
         self.progress(f"planted fault: chain {self.fault_site[0]} cell {self.fault_site[1]} "
                       f"stuck at {self.build.cut_fault_value}")
         await super().scenario()
@@ -246,7 +251,48 @@ class RerunTest(JtagTest):
         self.expect(not self.extra_strobes, f"{label}: {self.extra_strobes} strobes beyond "
                     "the raw unloads")
         self.diagnose(label, result, free, report)
+        self.check_x_cell(label, run, sessions, result, report)
         return result, report
+
+    def check_x_cell(self, label, run, sessions, result, report):
+        """Compare the X cell's raw bits with the model given the x_src values that the
+        testbench drove at each capture slot of the re-run."""
+        if self.x_log is None:
+            return
+        sweep = self.cut_model.sweep
+        for outcome, anchor in zip(result.sessions, report.anchors):
+            session = sessions[outcome.index]
+            if session.mode != regs.MODE_RERUN or anchor is None:
+                continue
+            trace = outcome.trace
+            done = len(trace.raw_streams)
+            if not (trace.raw_streams == X).any():
+                continue
+            target = config_check.target_session(sessions, session.diag_session)
+            line = timeline.RerunTimeline.for_rerun(run, target, self.params)
+
+            # Sample x_src before every capture slot edge that the timeline gives
+            values = [[self.x_log.before_edge(anchor + k * line.period + line.capture_slot(slot))
+                       for slot in range(len(trace.slots))] for k in range(done)]
+            cut = SweepCutAdapter(sweep, x_src=np.array(values, dtype=np.int64).reshape(
+                done, len(trace.slots)))
+            known = self.model.simulate_rerun(outcome.index, run, session, sessions, cut,
+                                              last_pattern=done - 1).trace.raw_streams
+
+            # Compare the bits that were X before and are known now
+            x_bits = (trace.raw_streams == X) & (known != X)
+            self.expect(np.array_equal(np.where(x_bits, X, known), trace.raw_streams)
+                        and not (known == X).any(),
+                        f"{label}: the model with x_src values changes bits other than X, or "
+                        "leaves X")
+            observed = report.raw_streams[outcome.index][:done]
+            wrong = np.argwhere(x_bits & (observed != known))
+            for pattern, group, bit in wrong[:4]:
+                self.fail(f"{label}: X cell raw bit {bit} of chan_out[{group}] in pattern "
+                          f"{trace.first_pattern + pattern}: {observed[pattern, group, bit]}, "
+                          f"expected {known[pattern, group, bit]} from x_src")
+            self.progress(f"{label}: {int(x_bits.sum())} raw bits of the X cell compared, "
+                          f"x_src bit 0 at the capture slots {[v[0] & 1 for v in values]}")
 
     def diagnose(self, label, result, free, report):
         """Name the failing cells from the observed raw bits against the fault-free response."""
@@ -271,18 +317,33 @@ class RerunTest(JtagTest):
                           f"{report.raw_bits_checked} raw bits checked, failing cells "
                           f"{sorted(cells)[:6]}{' ...' if len(cells) > 6 else ''}")
 
+    def compare_si(self, label, original, replayed, first, end):
+        """Expect the re-run's loads to shift the cut_si slices of the original run's loads
+        first to end - 1."""
+        original = original[first:end]
+        self.expect(len(original) == end - first and original == replayed,
+                    f"{label}: the re-run's cut_si stream differs from the original "
+                    f"run's in loads {first} to {end - 1}")
+        self.progress(f"{label}: loads {first} to {end - 1} shift the same cut_si "
+                      f"stream in the original run and in the re-run")
+
     async def diagnose_flow(self, target, label, div_sel=0, via=("apb", "tap")):
         """Fail the target session, then re-run its first failing interval as session 0
         with the target moved to session 1, which is not part of the run."""
         run = self.run_fields(div_sel=div_sel)
-        interval, _, lead_in = await self.original_run(run, target, f"{label}: BIST session")
+        interval, original, lead_in = await self.original_run(run, target,
+                                                              f"{label}: BIST session")
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         sessions = [self.rerun_session(1, interval), target]
         run.sessions = 1
+        first, end = config_check.rerun_patterns(target, interval)
         results = []
         for route in via:
-            results.append(await self.rerun(run, sessions, f"{label}: re-run over {route}",
-                                            via=route, lead_in=lead_in))
+            route_label = f"{label}: re-run over {route}"
+            results.append(await self.rerun(run, sessions, route_label, via=route,
+                                            lead_in=lead_in))
+            self.compare_si(route_label, original.si_slices.get(0, []),
+                            results[-1][1].si_slices.get(0, []), first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         return results
 
@@ -292,7 +353,8 @@ class RerunTest(JtagTest):
 
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunDiagnosisTest(RerunTest):
-    """A failing session, its first failing interval re-run over APB and over the TAP."""
+    """A failing session, its first failing interval re-run over APB and over the TAP, and
+    the cut_si stream of each re-run compared with the failing run's."""
 
     async def jtag_scenario(self):
         target = self.session(patterns=8, reseed=3, checkpoint=2, fill=2, **ONE_PULSE)
@@ -316,7 +378,8 @@ class RerunSweepTest(RerunTest):
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunDivTest(RerunTest):
     """Re-runs after their target in one run, at DIV 2, 4 and 8, of interval 0, of an
-    interval that starts on a reseed, of one between reseeds and of the last interval."""
+    interval that starts on a reseed, of one between reseeds and of the last interval,
+    each with its cut_si stream compared with the target's."""
 
     CASES = [
         # label, DIV select, SE_PRE, SE_POST, target fields, interval
@@ -338,7 +401,9 @@ class RerunDivTest(RerunTest):
             on_seed = reseed and first % reseed == 0
             self.progress(f"{label}: patterns {first} to {end - 1}, "
                           f"{'on a reseed' if on_seed or first == 0 else 'between reseeds'}")
-            await self.rerun(run, sessions, label)
+            _, report = await self.rerun(run, sessions, label)
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
 
@@ -358,13 +423,8 @@ class RerunFillTest(RerunTest):
             self.with_goldens(run, sessions)
             _, report = await self.rerun(run, sessions, label)
             first, end = config_check.rerun_patterns(target, 2)
-            original = report.si_slices.get(0, [])[first:end]
-            replayed = report.si_slices.get(1, [])
-            self.expect(len(original) == end - first and original == replayed,
-                        f"{label}: the re-run's cut_si stream differs from the original "
-                        f"run's in loads {first} to {end - 1}")
-            self.progress(f"{label}: loads {first} to {end - 1} shift the same cut_si "
-                          f"stream in the original run and in the re-run")
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
             await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
 
@@ -373,8 +433,8 @@ class RerunFillTest(RerunTest):
 
 @pyuvm.test(timeout_time=RERUN_TIMEOUT_MS, timeout_unit="ms")
 class RerunAbortTest(RerunTest):
-    """ABORT in a raw unload, in a load and in the fast-forward, and a TAP reset in a
-    TAP-started re-run."""
+    """ABORT in a raw unload, in a load, in a capture window and in the fast-forward, and a
+    TAP reset in a TAP-started re-run."""
 
     async def stop_in_raw_unload(self, label, source):
         run = self.run_fields()
@@ -468,9 +528,77 @@ class RerunAbortTest(RerunTest):
                       f"{steps} steps, stop at edge {report.stop_edge}")
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
+    async def abort_in_window(self, label, last):
+        """ABORT between the capture pulses of a re-run window. The window keeps every
+        pulse and the raw unload of its pattern still runs before the exit. With last set,
+        the window is that of the interval's last pattern, so the re-run has run to its
+        end, and the BIST session after it must not start."""
+        pulses = dict(pulse_count=[3, 2] + [1] * 6, pulse_start=[0, 1] + [0] * 6)
+        if last:
+            run = self.run_fields(sessions=3, se_pre=3, se_post=2)
+            target = self.session(patterns=3, checkpoint=1, **pulses)
+            after = self.session(patterns=2, seed_base=1, golden_base=3)
+            sessions = [target, self.rerun_session(0, 1), after]
+            index = 1
+        else:
+            run = self.run_fields(se_pre=3, se_post=2)
+            target = self.session(patterns=4, checkpoint=2, **pulses)
+            sessions = [self.rerun_session(1, 0), target]
+            index = 0
+        self.with_goldens(run, sessions)
+        words = self.chan_in_words(run, sessions)
+        result = self.model.run(run, sessions, self.cut_model, abort=(index, 0, "key"))
+        record = result.records[index]
+        self.expect(record.ran != record.aborted and record.ran == last,
+                    f"{label}: the model gives {record} for the aborted re-run")
+        await self.program(run, sessions)
+        self.start_feeder(words)
+        start_edge = await self.start()
+
+        # Find the re-run's first shift pulse
+        on_edge = await self.wait_test_mode(start_edge)
+        anchor = await self.next_pulse(on_edge, limit_cycles=self.rerun_cycles(run, sessions))
+        if index:
+            bist = timeline.LoadTimeline.for_session(run, target, self.params)
+            last_pulse = anchor + max(max(timeline.session_clock_edges(
+                bist, target.patterns, d) or [0]) for d in range(self.params["NUM_DOMAINS"]))
+            anchor = await self.next_pulse(last_pulse,
+                                           limit_cycles=self.rerun_cycles(run, sessions))
+
+        # Complete the key after the first capture pulse of the window
+        line = timeline.RerunTimeline.for_rerun(run, target, self.params)
+        inside = anchor + line.capture_slot(1)
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY, at_edge=inside - 3)
+        stop_edge = transfer.complete_edge
+        window = (anchor + line.capture_slot(0), anchor + line.capture_slot(line.nslot - 1))
+        self.expect(window[0] < stop_edge <= window[1],
+                    f"{label}: ABORT at edge {stop_edge} is not between the first and the last "
+                    f"capture pulse of the window ({window[0]} to {window[1]})")
+
+        # Expect the window and its raw unload, then the exit
+        await self.wait_idle(self.rerun_cycles(run, sessions))
+        self.stop_feeder()
+        plan = self.rerun_plan(run, sessions, result, start_edge, abort=(index, 0, True))
+        report = await self.finish(plan, label)
+        info = await self.regs.read(regs.ERROR_INFO)
+        self.expect((info >> 12) & 7 == regs.ABORT_KEY_SOURCE,
+                    f"{label}: ERROR_INFO {info:#x}, expected abort source "
+                    f"{regs.ABORT_KEY_SOURCE}")
+        if index:
+            first, end = config_check.rerun_patterns(target, 1)
+            self.compare_si(label, report.si_slices.get(0, []), report.si_slices.get(1, []),
+                            first, end)
+        self.progress(f"{label}: ABORT at edge {stop_edge} in the window from edge "
+                      f"{anchor + line.w0}, {report.raw_bits_checked} raw bits checked, "
+                      f"record {'ran' if record.ran else 'aborted'}, sticky "
+                      f"{self.mirror.sticky:#x}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
     async def jtag_scenario(self):
         await self.stop_in_raw_unload("ABORT in a raw unload", "key")
         await self.abort_in_load()
+        await self.abort_in_window("ABORT in a re-run capture window", last=False)
+        await self.abort_in_window("ABORT in the last re-run capture window", last=True)
         await self.abort_in_fast_forward()
         await self.stop_in_raw_unload("TAP reset in a TAP-started re-run", "tap")
 
