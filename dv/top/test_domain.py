@@ -33,7 +33,7 @@ GROUPS = {
 
 # Groups that run in make regress only, because they need a build of their own that takes
 # long to compile
-REGRESS_GROUPS = {"large_domains", "large_runs"}
+REGRESS_GROUPS = {"large_domains", "large_runs", "small_bridge_retry"}
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}

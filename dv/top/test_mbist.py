@@ -32,7 +32,8 @@ GROUPS = {
 
 # Groups that run in make regress only. The large memory table takes about 17 minutes of
 # CPU time, and the small and sweep builds reach every line and cover point that it does.
-REGRESS_GROUPS = ("large_repair",)
+REGRESS_GROUPS = ("large_repair", "small_pipe2_pass_length", "long_chains", "wide",
+                  "narrow_ring", "middle", "rerun_odd_groups")
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}

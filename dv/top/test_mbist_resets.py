@@ -19,7 +19,7 @@ GROUPS = {
 }
 
 # Groups that run in make regress only
-REGRESS_GROUPS = ()
+REGRESS_GROUPS = ("tap_windows",)
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}

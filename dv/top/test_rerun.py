@@ -20,7 +20,7 @@ GROUPS = {
 }
 
 # Groups that run in make regress only
-REGRESS_GROUPS = ("rerun_large",)
+REGRESS_GROUPS = ("rerun_large", "rerun_odd_groups")
 
 # Tests that fail against the design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}

@@ -55,8 +55,9 @@ ERROR_LIMIT = 20000
 ASSERTION = re.compile(r"%Error: \S+ Assertion failed in (\S+?):?\s")
 OTHER_ERROR = re.compile(r"%(Error|Fatal)")
 
-# Groups that run in make regress only
-REGRESS_GROUPS = ()
+# Groups that run in make regress only. The 8-lane small bench repeats the top-up and
+# re-run tests of the 32-lane one, and the mixed bench runs both on an 8-lane bus.
+REGRESS_GROUPS = ("stream_small8", "stream_narrow", "stream_narrow_raw")
 
 # Tests that fail on the present design, with the reason, kept as strict expected failures
 KNOWN_FAILURES = {}

@@ -38,6 +38,7 @@ GROUPS = {
     "long_chains": ("long_chains", ["BuildSmokeTest"]),
     "wide": ("wide", ["BuildSmokeTest"]),
     "wide_timing": ("wide", ["TimingTest"]),
+    "eight_domains_timing": ("eight_domains", ["TimingTest"]),
     "narrow_ring": ("narrow_ring", ["BuildSmokeTest"]),
     "middle": ("middle", ["BuildSmokeTest"]),
 }
@@ -89,8 +90,10 @@ def marks_of(name):
     return marks
 
 
-# Groups that run in make regress only
-REGRESS_GROUPS = ("large", "reference_long", "small_second_seed")
+# Groups that run in make regress only. The sweep builds other than two_cells compile for
+# 5 to 20 CPU minutes each, and the unit benches and the small build reach their lines.
+REGRESS_GROUPS = ("large", "reference_long", "small_second_seed", "wide", "wide_timing",
+                  "middle", "narrow_ring", "long_chains")
 
 # Groups that fail on the present RTL, with the reason
 KNOWN_FAILURES = {}

@@ -228,6 +228,10 @@ def prove(row, proof, root):
     # Read the status of the one partition, because eqy reports a time-out as FAIL too
     statuses = [path.read_text().strip() for path in workdir.glob("strategies/*/*/status")]
     status = statuses[0] if len(statuses) == 1 else "ERROR"
+
+    # Drop the solver models, about 100 MB a proof, once the status is read
+    for model in workdir.glob("strategies/*/*/*/model"):
+        shutil.rmtree(model, ignore_errors=True)
     partitions = (workdir / "partition.list").read_text().splitlines() \
         if (workdir / "partition.list").exists() else []
     if (workdir / "gold.ids").exists():

@@ -754,6 +754,12 @@ def run_collar(name, **kwargs):
     )
 
 
-@pytest.mark.parametrize("name", list(CONFIGS))
+# Configurations that run in make regress only, for their compile and run time
+REGRESS_CONFIGS = ("s4c2",)
+
+
+@pytest.mark.parametrize("name", [
+    pytest.param(name, marks=[pytest.mark.regress] if name in REGRESS_CONFIGS else [])
+    for name in CONFIGS])
 def test_bdf_mbist_collar(name):
     run_collar(name)
