@@ -99,7 +99,7 @@ Top-level tests
    * - ``FillStreamTest``
      - ``cut_si`` slice by slice with fill off and at every hold setting
    * - ``TimingTest``
-     - pattern period, capture pulse edges, ``cut_se`` edges at DIV 2, 4 and 8, one domain left out, one to four pulses, on the small build and on the eight-domain ``wide`` build
+     - pattern period, capture pulse edges, ``cut_se`` edges at DIV 2, 4 and 8, one domain left out, one to four pulses, on the small build, on the eight-domain ``eight_domains`` build and, in ``make regress``, on the eight-domain ``wide`` build
    * - ``ReseedCheckpointTest``
      - reseed and interval end in one window, ``K`` not dividing ``N``, ``R`` = 1
    * - ``StaticMaskTest``
@@ -971,12 +971,41 @@ the regress groups:
    * - ``small_second_seed`` (``test_top.py``)
      - ``small``
      - it runs ``RegisterAccessTest``, ``BistRunTest`` and ``MidSessionResetTest`` of ``make test`` again at another initial-state seed, where every group already starts from a seed of its own
+   * - ``wide``, ``wide_timing`` (``test_top.py``), ``wide`` (``test_mbist.py``)
+     - ``wide``
+     - its compile takes 1,215 s of CPU time at ``-O0``, the most of any build, and its three groups 386 s. ``eight_domains_timing`` runs ``TimingTest`` over eight domains in CI
+   * - ``middle``, ``narrow_ring``, ``long_chains`` (``test_top.py`` and ``test_mbist.py``)
+     - the sweep builds of the same names
+     - each is compiled for two smoke tests (263, 261 and 170 s of CPU time), and ``two_cells`` keeps the small end of every range in CI
+   * - ``small_pipe2_pass_length`` (``test_mbist.py``)
+     - ``small_pipe2``
+     - its build is compiled for this group alone, which repeats ``PassLengthTest`` of ``small_pass_length`` at ``MBIST_PIPE`` 2
+   * - ``rerun_odd_groups`` (``test_rerun.py`` and ``test_mbist.py``)
+     - ``rerun_odd_groups``
+     - 217 s of CPU time for a build of its own. ``rerun_small`` runs the re-run checks in CI at three fill settings, without an X cell, and ``rerun_two_cells`` runs ``RerunSweepTest``
+   * - ``stream_small8`` (``test_stream.py``)
+     - ``stream_small8``
+     - 556 s of CPU time, repeating the top-up and re-run tests of ``stream_small`` at 8 lanes, which ``stream_mixed`` also runs on an 8-lane bus
+   * - ``stream_narrow``, ``stream_narrow_raw`` (``test_stream.py``)
+     - ``stream_narrow``
+     - 175 s of CPU time for the field test at one lane, which ``stream_small`` runs at 32, and the long-packet test, which runs on this bench only
+   * - ``tap_windows`` (``test_mbist_resets.py``)
+     - ``small``
+     - 156 s of CPU time, repeating the memory sessions of ``MemoryTapTest`` with every window read through SIB 7
+   * - ``small_bridge_retry`` (``test_domain.py``)
+     - ``small``
+     - 110 s of CPU time, repeating the handshake retry of ``small_retry`` with the key sent through the bridge
+   * - ``s4c2`` (``dv/units/mbist_collar``)
+     - the collar at 128 data bits
+     - 417 s of CPU time for its compile and run, where the other five configurations reach the same lines
 
+The CPU times are those of the idle eight-core run of the timing table in the README.
 Without these groups ``make test`` still reaches every line, every cover point and the
-same branches, all but the two named under Results. The re-run's ``cut_si`` comparison
-runs in CI on ``rerun_odd_groups``, the 8-domain pulses and 64-bit registers on ``wide``,
-and ``MBIST_PIPE`` 2 on ``small_pipe2`` and the sweep builds. Every mutant row's test stays
-in ``make test``.
+same branches, all but the two named under Results (``make coverage`` on the data of a
+``make test`` run with these groups left out). The re-run's ``cut_si`` comparison runs
+in CI on ``rerun_small``, the 8-domain pulses on ``eight_domains``, the 64-bit ring and
+MISR on the large die of ``stream_mixed``, and ``MBIST_PIPE`` 2 on that die and 4 on
+``two_cells``. Every mutant row's test stays in ``make test``.
 
 
 You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and

@@ -244,6 +244,10 @@ tests are these:
 | `rerun_large` group of `dv/top/test_rerun.py` | the `rerun_large` compile |
 | `large_domains` and `large_runs` groups of `dv/top/test_domain.py` | a compile of over 10 CPU minutes each (`large_domains`, `large`) |
 | `small_second_seed` group of `dv/top/test_top.py`, `test_bdf_seq_second_seed` | each runs tests of `make test` again on the same build at another initial-state seed, where every group of `make test` already starts from a state of its own |
+| `wide`, `wide_timing`, `middle`, `narrow_ring` and `long_chains` groups of `dv/top/test_top.py` and `dv/top/test_mbist.py` | the sweep builds' compiles (the `wide` build's is the longest of the suite), where `two_cells` keeps the small end of every range in CI and `eight_domains_timing` runs `TimingTest` over eight domains |
+| `small_pipe2_pass_length` and `rerun_odd_groups` groups of `dv/top/test_mbist.py`, `rerun_odd_groups` group of `dv/top/test_rerun.py` | a build compiled for these groups alone, repeating `PassLengthTest` at `MBIST_PIPE` 2 and the re-run checks with an X cell |
+| `stream_small8`, `stream_narrow` and `stream_narrow_raw` groups of `dv/top/test_stream.py` | the stream tests again at 8 lanes (which `stream_mixed` runs in CI) and at one lane |
+| `tap_windows` group of `dv/top/test_mbist_resets.py`, `small_bridge_retry` group of `dv/top/test_domain.py`, collar configuration `s4c2` of `dv/units/mbist_collar` | each repeats a test of `make test` through another path or at a larger size |
 
 The `reference_cut` build of `reference_long` is compiled in `make test` as well, for
 the runs of one domain and the mission twin. `make coverage` reads only the data that
@@ -292,7 +296,7 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Mean scan-cell toggle per shift cycle, fill off / hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 48.8% / 26.9% / 15.4% / 9.3% / 5.6% | `make toggle` |
 | Interval signatures equal to the model, 256 patterns in two sessions (reseed 32, checkpoint 64) / large build, 16 patterns | every interval | 4 of 4 / 4 of 4 | `make regress` (`LongRunTest`) |
 | X or Z at the MISR in Icarus with the X sources driven X, one BIST and one top-up session | none | none in 896 MISR updates | `make test` (`FourStateTest`) |
-| Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make test` (`dv/top/test_rerun.py`) |
+| Diagnostic re-runs with one stuck CUT cell, small, reduced large and sweep builds | every raw bit as the model predicts, planted cell among the failing cells | met in 19 re-runs, about 123,000 raw bits | `make regress` (`dv/top/test_rerun.py`) |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% (515 of 515) / 99.5% (728 of 732), and 100.0% / 99.5% (724 of 728) for the small builds alone | `make coverage` |
 | Cover points of the test plan, memory BIST, streaming and the run of one domain included | every point hit | 168 of 168 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 16 of 16 | `make formal` |
@@ -307,15 +311,15 @@ PRPG and MISR) with the reference CUT, unless the row says otherwise.
 | Crossings between `clk` and `ssn_clk` (Gray-coded pointers, emptying handshake, node enable and status), worst slack against their 15.625 ns maximum delay, large / small build | no negative slack | +14.65 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.76 ns / 0.23 to 0.25 ns | `make synth` |
 | Run-of-one-domain ports before placement, large / small build, worst setup (slow) / hold (fast) slack: `cut_iso` (single cycle, 9.6 ns output delay), `cut_domain_test`, `rst_domains` | no negative slack | `cut_iso` +5.77 / +0.11 ns and +5.79 / +0.10 ns, `cut_domain_test` +10.80 / +12.34 ns and +10.86 / +12.23 ns, `rst_domains` +10.51 / +0.14 ns and +10.41 / +0.22 ns | `make synth` |
 | Memory BIST on the large build's memory table (16 memories, 8 domains, `MBIST_PIPE` 2): repair load of all 16, test with and without repair of memories 1 to 3 and 5 to 15 | every bus operation, chain bit, window, record, status and repair output equal to the model, each pass B x K x D | met, 142,689 bus cycles, every pass 40,960 cycles (B 1, K 5, D 8,192) | `make regress` (`LargeRepairTest`) |
-| Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, groups `stream_small_topup` and `stream_small8`) |
+| Streamed top-up sessions on two dies at once at every `DIV` that the bandwidth rule accepts (240 patterns at `DIV` 2, 32 at 4 and 8), small build at 32 lanes and at its 8 lanes, and START refused on each die at every `DIV` with the fewest `PACKET_CYCLES` that the rule refuses (2, 3 and 5 cycles at `DIV` 2, 4 and 8), then at 8 lanes 64 patterns with the longest packet that the rule accepts, at `INIT` 16 (2 and 4 cycles at `DIV` 4 and 8) and at any `INIT` (2, 3 and 7 cycles at `DIV` 2, 4 and 8, at `INIT` 1, 5 and 1) | records, pulses and pattern period equal to pin mode and the model, no overrun, no stall, a refused START gives code 24 and no test entry | met | `make test` (`StreamTopUpTest`, group `stream_small_topup`) and `make regress` (group `stream_small8`) |
 | Streamed top-up sessions on a large-build die (16 channels, 8 domains, 64-bit PRPG and MISR, 64 chains of 16 cells) and a small-build die (64-cell chains) sharing 8 lanes in 3-cycle packets: 64 patterns at `DIV` 4 and 32 at `DIV` 8 on both dies at once, START refused on each die at `DIV` 2, 4 and 8 with 3, 4 and 7 cycles, START at `DIV` 2 refused on the large die while the small die runs a top-up, and a re-run with raw unload on the large die beside a top-up on the small die | records, pulses and pattern period equal to pin mode and the model, a refused START gives code 24 and no test entry with the other die's run unchanged, every raw word as the model gives it | met | `make test` (groups `stream_mixed_topup`, `stream_mixed_refused` and `stream_mixed_rerun`) |
-| Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 40 of 40 pass | `make test` (`dv/top/test_stream.py`) |
-| Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make test` (`PassLengthTest`) |
-| Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 24 of 24 groups | `make test` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
-| Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in 16 groups of `dv/top/test_domain.py` | `make test` (`dv/top/test_domain.py`) |
+| Stream tests on the two-die benches (32 lanes, 8 lanes and one lane): re-run raw unload beside a top-up (at 8 lanes also with the in and out parts across a bus cycle boundary), aborts in INIT, load and raw-unload waits, resets of each die, TAP reset, stale words, refusals, fields across bus cycles, 256-cycle packets, a TAP-started run aborted by a TAP reset and a memory session, each beside a top-up | every check against the model, no bound assertion failing | 40 of 40 pass, 33 of them in `make test` | `make regress` (`dv/top/test_stream.py`) |
+| Memory BIST pass length, smallest memory alone and a mixed set, small build at `MBIST_PIPE` 1 and 2 | B x K x D operations with no idle cycle | equal to the model, whole bus stream equal | `make regress` (`PassLengthTest`, `MBIST_PIPE` 1 in `make test`) |
+| Memory BIST top-level groups: key-on run, repair cases, repair loads, chain with stopped domains, fault classes, aborts, resets, lock, TAP, configuration codes, sweep builds | pass | 25 of 25 groups, 17 of them in `make test` | `make regress` (`dv/top/test_mbist.py`, `test_mbist_resets.py`) |
+| Runs of one domain against the model: every domain of the reference CUT, of the small build and of a one-domain sweep build, each between two whole-chip runs | signatures, records, `STATUS`, entry and exit edges of the specification, and the whole-chip signatures unchanged | met in the 15 groups of `dv/top/test_domain.py` that `make test` runs | `make test` (`dv/top/test_domain.py`) |
 | Mission twin during and after runs of one domain (reference CUT and small build, domain 1 of the reference CUT resetting synchronously) | every flop of every other domain equal to the twin in every cycle of the run, every flop of every domain equal after the exit | met | `make test` (`SyncExitTest`, `DomainRunTest`, `dv/top/test_twin.py`) |
 | Pattern period of a run of each of eight domains with longest chains of 64, 56, 48 and 40 cells, `DIV` 2 and 4 | `L_D * DIV + WN`, at most 4 shift cycles beyond `L_D` | met for every domain | `make test` (`DomainPeriodTest`) |
-| Handshake retry after a withheld `rst_ack`, run of one domain (also twice through the TAP bridge) and whole chip | idle through the reset, the other domains untouched | met | `make test` (`HandshakeRetryTest`, `ChipRetryTest`, `BridgeRetryTest`) |
+| Handshake retry after a withheld `rst_ack`, run of one domain (also twice through the TAP bridge) and whole chip | idle through the reset, the other domains untouched | met | `make test` (`HandshakeRetryTest`, `ChipRetryTest`), `make regress` (`BridgeRetryTest`) |
 | Aborts, TAP resets and `rst_n` at each edge of the check and the entry of a run of one domain, `STATUS` states of the entry and exit, and runs of one domain in stream mode | outcome and outputs as specified, stream results equal to pin mode, every refusal code unchanged | met | `make test` (`EntryAbortTest`, `EntryTapResetTest`, `DomainStatusTest`, `DomainStreamTest`, `DomainStreamRefusalTest`) |
 | Runs of one domain on the large build's sizes (`DOMAIN_CHAIN_LEN` 96, 84, 72, 60) and on the large build itself (1,024) | period `L_D * DIV + WN` within `(L_D + 4) * DIV`, signatures equal to the model | met: 195, 171, 147 and 123 cycles at `DIV` 2, 486 at `DIV` 8 for 60 cells, 2,051 at 1,024 | `make regress` (`DomainLengthTest`, `DomainLargeRunTest`) |
 | Other domains untouched from START to idle in a run of one domain, any abort, timeout and retry timing, 2 domains | proved | proved, unbounded (`abc pdr`), with planted faults F25 and F26 caught | `make formal` (`domain`) |
@@ -398,12 +402,13 @@ limit and the APB reset rule were added, which add a few gates.
 - M17 is equivalent by argument only and waived, because its eqy proof does not finish
   within 600 s.
 - The re-run tests compare the raw bits of an X cell only on `rerun_odd_groups`, the one
-  re-run build whose CUT has an X cell. Its domain pulses once per pattern there, so 12
+  re-run build whose CUT has an X cell, which runs in `make regress` only. Its domain pulses once per pattern there, so 12
   such bits are compared in all, and a capture with several X source values in one
   window is tested in the model tests only. An abort in a re-run's capture window is
   tested at the top level with the ABORT key at `DIV` 2, not with the timeout or a TAP
   reset. On the small build the re-run's `cut_si` stream is compared with the original
-  run's at fill off, 3/4 and 7/8, not at 1/2 and 15/16.
+  run's at fill off, 3/4 and 7/8, not at 1/2 and 15/16, which `make regress` compares on
+  `rerun_odd_groups` and `rerun_large`.
 - The specification says nothing about a reset of one side of a stream FIFO alone,
   because `rst_n` resets both sides in the block. The FIFO unit bench
   (`dv/units/async_fifo`) resets each side alone as well and accepts any held word until
@@ -418,7 +423,14 @@ limit and the APB reset rule were added, which add a few gates.
   builds run a smoke test each and reach 68% to 87% of the lines on their own.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
   2). The sweep builds, which reach both ends of every memory parameter range, run one
-  test with repair each. The large build's memory table runs one group in `make regress`
+  test with repair each. `MBIST_PIPE` 2 on the small build and every sweep build but
+  `two_cells` run in `make regress` only. In `make test` the controller unit bench
+  reaches 16 memories and 14 address bits, and the collar unit bench 12 address bits and
+  37 data bits, but no top-level run reaches the upper ends of the memory ranges.
+- `make test` no longer runs the `wide` sweep build, so the upper ends of `NUM_CHAINS`
+  (512), `NUM_SESSIONS` (8), `NUM_SEEDS` (64), `GOLDEN_DEPTH` (1,024) and the test point
+  counts (256) are simulated at the top level in `make regress` only. Its line and cover
+  point figures do not change without it (`make coverage`). The large build's memory table runs one group in `make regress`
   (`LargeRepairTest`, on the `rerun_large` build, which has the large build's memories,
   domains and `MBIST_PIPE` 2 with a smaller CUT). Its memories 0 and 4 (14 address bits)
   take part in the repair load only, so no top-level pass drives bit 13 of
@@ -446,7 +458,9 @@ limit and the APB reset rule were added, which add a few gates.
 - Stream mode is simulated on two-die benches of the small build at 32 lanes and at its
   shipped 8 lanes, and of a narrow configuration at one lane. At 8 lanes only the top-up
   and re-run tests run (group `stream_small8`). The other stream tests run at 32 lanes,
-  and the field and long-packet tests also at one lane. The large build runs in stream
+  and the field and long-packet tests also at one lane. The 8-lane and one-lane groups
+  run in `make regress` only, so `make test` reaches 8 lanes only on the mixed bench and
+  runs the long-packet test nowhere. The large build runs in stream
   mode at the top level only at reduced sizes (64 chains of 16 cells), beside a
   small-build die with 64-cell chains on 8 lanes (groups `stream_mixed_topup`,
   `stream_mixed_refused` and `stream_mixed_rerun`). Only the top-up, refusal and re-run
