@@ -1279,8 +1279,8 @@ Results
 -------
 
 ``make coverage`` gave these figures from the data that ``make test`` wrote in a
-clean-clone ``.ci/run`` on six pytest-xdist workers. The four-state builds run in Icarus
-and write no coverage data, so they are not merged.
+clean-clone ``.ci/run`` on two pytest-xdist workers, with the regress groups left out. The
+four-state builds run in Icarus and write no coverage data, so they are not merged.
 
 .. list-table::
    :header-rows: 1
@@ -1291,34 +1291,19 @@ and write no coverage data, so they are not merged.
      - Branches
      - Target
    * - ``small``
-     - 99
+     - 94
      - 100.0% (515 of 515)
      - 99.5% (724 of 728)
      - 90%, met
    * - ``units``
-     - 36
+     - 35
      - 99.7% (390 of 391)
      - 99.0% (566 of 572)
      - none
    * - ``eight_domains``
-     - 1
-     - 69.6% (358 of 514)
-     - 61.4% (446 of 726)
-     - none
-   * - ``long_chains``
      - 2
-     - 77.7% (400 of 515)
-     - 75.0% (546 of 728)
-     - none
-   * - ``middle``
-     - 2
-     - 77.7% (400 of 515)
-     - 76.6% (558 of 728)
-     - none
-   * - ``narrow_ring``
-     - 2
-     - 78.0% (400 of 513)
-     - 75.5% (548 of 726)
+     - 71.0% (365 of 514)
+     - 63.9% (464 of 726)
      - none
    * - ``reference``
      - 1
@@ -1330,11 +1315,6 @@ and write no coverage data, so they are not merged.
      - 73.4% (378 of 515)
      - 67.2% (489 of 728)
      - none
-   * - ``rerun_odd_groups``
-     - 2
-     - 84.4% (433 of 513)
-     - 82.4% (598 of 726)
-     - none
    * - ``rerun_two_cells``
      - 1
      - 74.7% (381 of 510)
@@ -1345,23 +1325,13 @@ and write no coverage data, so they are not merged.
      - 80.9% (416 of 514)
      - 74.2% (542 of 730)
      - none
-   * - ``stream_narrow``
-     - 2
-     - 79.4% (405 of 510)
-     - 73.0% (527 of 722)
-     - none
    * - ``two_cells``
      - 3
      - 78.0% (398 of 510)
      - 75.2% (543 of 722)
      - none
-   * - ``wide``
-     - 3
-     - 78.6% (405 of 515)
-     - 78.0% (571 of 732)
-     - none
    * - ``all``
-     - 126
+     - 109
      - 100.0% (515 of 515)
      - 99.5% (728 of 732)
      - 90%, met

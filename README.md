@@ -254,21 +254,24 @@ the runs of one domain and the mission twin. `make coverage` reads only the data
 `make test` writes, and every mutant row's test runs in `make test`.
 
 Each build and simulation writes its wall-clock and CPU time to
-`$BDF_BUILD_DIR/sim/times.log`. The times below come from clean clones of this tree run
-with an empty `HOME` and an empty compile cache, side by side on one eight-core machine:
-`.ci/run` pinned to cores 0 and 1 with `taskset`, and `.ci/run` and then `make regress`
-pinned to the other six cores. The `make regress` run shared the machine with the
-second half of the two-core run.
+`$BDF_BUILD_DIR/sim/times.log`. The times below come from clean clones run with an empty
+`HOME` and an empty compile cache on one eight-core machine. The two-core column is this
+tree: `.ci/run` pinned to cores 0 and 1 with `taskset`, beside `make regress` pinned to
+the other six cores. The eight-core column is `.ci/run` alone on the idle machine, on the
+tree before the groups of the last four rows of the table above moved to `make regress`,
+and it has not been timed on this tree.
 
-| Target | What it runs | Two cores | Six cores |
+| Target | What it runs | Two cores | Eight cores, idle |
 | --- | --- | --- | --- |
-| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 2 min with the creation of `.venv` | under 1 min with the creation of `.venv` |
-| `make test` | 763 model, table, fixture, unit and top-level tests with coverage counters | 56 min 14 s | 22 min 12 s |
+| `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and the collar, and Yosys elaboration of both builds | about 2 min with the creation of `.venv` | under 2 min with the creation of `.venv` |
+| `make test` | 742 model, table, fixture, unit and top-level tests with coverage counters | 60 min 36 s | 34 min 58 s (764 tests) |
 | `make coverage` | line, branch and cover point report of the `make test` data (`dv/cover`) | under 1 min | under 1 min |
-| `make formal` | 16 SymbiYosys proofs of `dv/formal` | 8 min 24 s | 3 min 55 s |
-| `make mutants` | the 49 `ci` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (`doc/mutants.rst`) | 6 min 53 s for the rows and 3 min 53 s for the proofs | 3 min 34 s for the rows and 3 min 26 s for the proofs |
-| `.ci/run` | all of the above | 76 min 20 s | 34 min 15 s |
-| `make regress` | every test of `make test` and the 9 regress tests | not run | 772 passed in 31 min 56 s |
+| `make formal` | 16 SymbiYosys proofs of `dv/formal` | about 6 min | about 6 min |
+| `make mutants` | the 49 `ci` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (`doc/mutants.rst`) | 10 min 39 s for the rows and 8 min 28 s for the proofs | 4 min 57 s for the rows and 7 min 58 s for the proofs |
+| `.ci/run` | all of the above | 87 min 35 s | 55 min 53 s |
+| `make regress` | every test of `make test` and the 32 regress tests | 774 passed in 49 min 42 s on the six other cores | not run |
+
+The two-core run's `build` folder reached 1.4 GB, and `.venv` takes 0.4 GB more.
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr`
 runs the layout (107 min for the small build and 70 min for the reduced large build,
@@ -419,8 +422,9 @@ limit and the APB reset rule were added, which add a few gates.
   and relies on the request and its answer crossing three two-flop synchronizers before
   the write side takes words again. The cover points of a word during the emptying and
   of a restarted emptying are hit by that test on die 0 only.
-- The coverage report holds only the small build to the 90% figure. The large and sweep
-  builds run a smoke test each and reach 68% to 87% of the lines on their own.
+- The coverage report holds only the small build to the 90% figure. The other builds of
+  `make test` reach 70.7% to 80.9% of the lines on their own (`make coverage`), and the
+  regress groups write no data to it.
 - Memory BIST is tested in depth on the small build (four memories, `MBIST_PIPE` 1 and
   2). The sweep builds, which reach both ends of every memory parameter range, run one
   test with repair each. `MBIST_PIPE` 2 on the small build and every sweep build but
@@ -511,8 +515,11 @@ limit and the APB reset rule were added, which add a few gates.
 - `syn/bdf_lbist.sdc` names bus ports with `[*]`, so a build with a single memory or a
   single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
   builds have neither.
-- `.ci/run` aims at half an hour on eight idle cores. It has not been timed on an idle
-  eight-core machine. On six cores, beside a two-core run, it took 34 min 15 s, and on
-  two cores 76 min 20 s, within the 90-minute limit (Build and test). `make test` is most
-  of both, and its largest single cost is the compile of the `wide` build (640 s of CPU time
-  in the two-core run).
+- `.ci/run` aims at half an hour on eight idle cores and took 55 min 53 s on an idle
+  eight-core machine, on the tree before the last regress groups were moved, which misses
+  the aim. On two cores it took 87 min 35 s on this tree, within the 90-minute limit with
+  little margin (Build and test). The machine of both runs compiles about twice as slowly
+  as the one of earlier timings (1,215 s of CPU time for the `wide` build, where 640 s were
+  measured before), and `make test` is most of both runs. To fit two cores, the sweep
+  builds but `two_cells`, the 8-lane and one-lane stream benches and a few repeated groups
+  run in `make regress` only (Build and test lists them).
