@@ -1387,9 +1387,7 @@ class EntryAbortTest(EntryBase):
     async def scenario(self):
         domain = self.params["NUM_DOMAINS"] - 1
         offset, first_shift = await self.reference(domain)
-        first = current_cycle() + 2
-        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
-        self.key_edges = calibration.complete_edge - first
+        self.key_edges = await self.access_edges()
         self.expect(first_shift is not None and first_shift > 4 + 8,
                     f"the first shift pulse at E + {first_shift} leaves no lead-in for the "
                     "aborts of the entry")
@@ -1877,9 +1875,7 @@ class DomainStreamTest(DomainBase):
     async def stream_check_aborts(self, entry):
         """ABORT keys taken at T0 - 3 and T0 - 2 of a whole-chip stream run that passed its
         check, the first ending the run without test entry and the second after it."""
-        first = current_cycle() + 2
-        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
-        key_edges = calibration.complete_edge - first
+        key_edges = await self.access_edges()
         config = StreamConfig(source=1)
         for step in (-3, -2):
             label = f"whole-chip stream run, ABORT taken at T0 {step}"
@@ -1891,11 +1887,7 @@ class DomainStreamTest(DomainBase):
             await self.program(run, self.padded(sessions))
             start_edge = await self.start()
             close_edge = start_edge + entry
-            transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
-                                             at_edge=close_edge + step - key_edges + 1)
-            taken = transfer.complete_edge - 1
-            self.expect(taken == close_edge + step and not transfer.pslverr,
-                        f"{label}: the key was taken at {taken}, planned {close_edge + step}")
+            taken = await self.abort_taken_at(close_edge + step, key_edges, label)
             await self.wait_idle(self.run_cycles(run, self.padded(sessions)) + entry)
             await wait_cycles(2)
 

@@ -169,6 +169,24 @@ class BdfTest(CheckedTest):
         self.env.scoreboard.mode = "busy"
         return transfer.complete_edge
 
+    async def access_edges(self):
+        """Edges from the setup edge that an APB access is given to the edge at which it
+        completes, measured with a read of STATUS."""
+        first = current_cycle() + 2
+        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
+        return calibration.complete_edge - first
+
+    async def abort_taken_at(self, edge, access_edges, label):
+        """Write the ABORT key so that the register file takes it at edge, one edge before
+        its transfer completes, and return the edge at which it was taken."""
+        transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
+                                         at_edge=edge - access_edges + 1)
+        taken = transfer.complete_edge - 1
+        self.expect(taken == edge and not transfer.pslverr,
+                    f"{label}: the key was taken at {taken}, planned {edge}, "
+                    f"PSLVERR {transfer.pslverr}")
+        return taken
+
     def run_cycles(self, run, sessions):
         """Generous bound on the cycles of a run."""
         total = 200 + 8 * run.sessions
@@ -1213,9 +1231,7 @@ class AbortTest(BdfTest):
                                    "run before the aborts in the check")
         self.expect(report.on_edge is not None, "the run before the aborts never entered")
         offset = report.on_edge - 1 - start_edge
-        first = current_cycle() + 2
-        calibration = await self.regs.access(False, regs.STATUS, at_edge=first)
-        key_edges = calibration.complete_edge - first
+        key_edges = await self.access_edges()
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         self.progress(f"gates close at START + {offset}, an access completes {key_edges} "
                       f"edges after its setup edge")
@@ -1226,13 +1242,7 @@ class AbortTest(BdfTest):
             await self.program(run, sessions)
             start_edge = await self.start()
             close_edge = start_edge + offset
-            target = close_edge + step
-            transfer = await self.regs.write(regs.CTRL, regs.ABORT_KEY,
-                                             at_edge=target - key_edges + 1)
-            taken = transfer.complete_edge - 1
-            self.expect(taken == target and not transfer.pslverr,
-                        f"{label}: the key was taken at {taken}, planned {target}, "
-                        f"PSLVERR {transfer.pslverr}")
+            taken = await self.abort_taken_at(close_edge + step, key_edges, label)
             idle_edge = await self.wait_idle(self.run_cycles(run, sessions))
 
             # Compare where the run ended with the edge rule of the check
