@@ -91,7 +91,7 @@ def marks_of(name):
 
 
 # Groups that run in make regress only. The sweep builds other than two_cells compile for
-# 5 to 20 CPU minutes each, and the unit benches and the small build reach their lines.
+# 3 to 20 CPU minutes each, and the unit benches and the small build reach their lines.
 REGRESS_GROUPS = ("large", "reference_long", "small_second_seed", "wide", "wide_timing",
                   "middle", "narrow_ring", "long_chains")
 
