@@ -80,7 +80,7 @@ whose test does not exist yet says so.
      - high
      - A 15/16 hold setting. The response density of the reference CUT is measured. A
        miss is listed with its figure.
-     - Toggle measurement on the reference CUT (README).
+     - Toggle measurement on the reference CUT (Results and known issues).
    * - One mask seed per BIST session blinds the same cells for the whole session.
      - medium
      - In BIST the dynamic mask enable comes from a list of up to eight X slices.

@@ -999,7 +999,8 @@ the regress groups:
      - the collar at 128 data bits
      - 417 s of CPU time for its compile and run, where the other five configurations reach the same lines
 
-The CPU times are those of the idle eight-core run of the timing table in the README.
+The CPU times are those of the idle eight-core run in the timing table of Results and
+known issues (Test time and the regress tests).
 Without these groups ``make test`` still reaches every line, every cover point and the
 same branches, all but the two named under Results (``make coverage`` on the data of a
 ``make test`` run with these groups left out). The re-run's ``cut_si`` comparison runs
