@@ -407,6 +407,9 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--files", nargs="+", metavar="FILE",
                         help="draw only from these unit files, every unit by default")
+    parser.add_argument("--lines", metavar="REGEX",
+                        help="draw only lines whose code matches this expression, for the part "
+                             "of a unit that a feature added")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -430,6 +433,8 @@ def main():
         relative = str(path.relative_to(REPO_ROOT))
         texts[relative] = path.read_text().splitlines()
         for item in candidates(path):
+            if args.lines and not re.search(args.lines, item["code"]):
+                continue
             pool[f"{relative}:{item['index'] + 1}"] = item
     print(f"draw: {len(pool)} candidate lines in {len(texts)} units")
 
