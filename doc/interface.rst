@@ -88,7 +88,8 @@ Every structural size is a parameter of ``bdf_lbist_top``.
      - 0 or 1
 
 The memory BIST parameters (``NUM_MEMS``, ``MBIST_ADDR_WIDTH``, ``MEM_ADDR_WIDTH``,
-``MEM_DOMAIN``, ``MBIST_PIPE``) are given under Memory BIST with repair.
+``MEM_DOMAIN``, ``MBIST_PIPE``) are given under Memory BIST with repair, and
+``TEMP_WIDTH`` under Shift throttling.
 
 The reference configuration used for the coverage, toggle and encoding figures is 64
 chains with ``MAX_CHAIN_LEN`` 128, 4 channels, 4 domains, ``PRPG_WIDTH`` and
@@ -263,6 +264,11 @@ Ports
      - ``NUM_DOMAINS`` each
      - clk
      - per-domain test mode, isolation and reset request, see In-field test of one domain
+   * - ``mon_temp_code``, ``mon_temp_toggle``, ``mon_vdd_warn``
+     - in
+     - ``TEMP_WIDTH``, 1, 1
+     - async
+     - temperature sensor and supply monitor, see Shift throttling
 
 When ``NUM_TP_CTRL`` or ``NUM_TP_OBS`` is zero, the matching port is one bit wide and
 held low.
@@ -446,6 +452,11 @@ Global registers
      - RO
      - build
      - [4:0] ``NUM_MEMS``, [12:8] ``MBIST_ADDR_WIDTH``, [18:16] ``MBIST_PIPE``, [29:24] ``SSN_WIDTH``
+   * - 0x0018
+     - ``PARAM5``
+     - RO
+     - build
+     - [4:0] ``TEMP_WIDTH``
    * - 0x0020
      - ``CTRL``
      - WO
@@ -465,12 +476,12 @@ Global registers
      - ``STICKY``
      - RW1C
      - 0
-     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout, [6] memory repaired, [7] stream error
+     - [0] done, [1] fail, [2] aborted, [3] timeout, [4] configuration error, [5] handshake timeout, [6] memory repaired, [7] stream error, [8] thermal abort
    * - 0x0030
      - ``IRQ_EN``
      - RW
      - 0
-     - [7:0] enables, one per ``STICKY`` bit
+     - [8:0] enables, one per ``STICKY`` bit
    * - 0x0034
      - ``ERROR_INFO``
      - RO
@@ -496,7 +507,7 @@ Command keys written to ``CTRL``: START is 0x53545254 and ABORT is 0x41425254. S
 starts a run of sessions 0 to ``SESSIONS`` - 1. The sequencer states shown in
 ``STATUS`` are 0 idle, 1 check, 2 enter, 3 setup, 4 run, 5 drain, 6 stop, 7 request,
 8 release, 9 wait. Abort sources are 0 none, 1 ABORT key, 2 TAP reset, 3 timeout,
-4 stream error.
+4 stream error, 5 thermal (see Shift throttling).
 ``ERROR_INFO`` is cleared when a START is accepted. A sticky bit is set at the edge after
 the event that sets it (for example the idle edge of the exit handshake, or the compare
 edge of an interval). ``irq`` is registered and follows ``STICKY & IRQ_EN`` one cycle
@@ -684,6 +695,8 @@ fields other than mode and ``DIAG`` are not checked.
      - memory test only: the background set is empty
    * - 25 to 28
      - run of one domain only, see In-field test of one domain
+   * - 29 to 31
+     - throttling on only, see Shift throttling
 
 A session of ``N`` patterns has ``N`` + 1 loads. Load ``j`` applies pattern ``j`` and
 unloads the response to pattern ``j`` - 1. Load 0 unloads whatever the chains held, so
@@ -957,8 +970,9 @@ through ``rst_ack`` or ``rst_n``.
 Abort
 -----
 
-An abort comes from the ABORT key (APB or bridge), from the timeout, or from a TAP reset
-when the run was started through the TAP. It takes effect at the next pattern boundary:
+An abort comes from the ABORT key (APB or bridge), from the timeout, from a TAP reset
+when the run was started through the TAP, from a stream error (Packetized streaming scan)
+or from the critical request of the throttle (Shift throttling). It takes effect at the next pattern boundary:
 the end of the load in progress, or the end of the capture window in progress, so no
 shift period and no capture pulse is ever cut short. The block then runs the exit
 handshake. The session in progress gets ``RES_STATUS`` bit 2, and ``STICKY`` gets bit 2
@@ -1028,7 +1042,7 @@ Test access
 ===========
 
 The TAP is an IEEE 1149.1 controller with a 4-bit instruction register. Its IJTAG
-instruction places an IEEE 1687 network of nine segment insertion bits (SIBs) between
+instruction places an IEEE 1687 network of ten segment insertion bits (SIBs) between
 ``tdi`` and ``tdo``, one SIB per register window. An open SIB inserts an access segment
 through which you read or write one word of its window. A bridge performs these accesses
 on the register file, under the same rules as APB.
@@ -1060,7 +1074,7 @@ Instructions
    * - 1000
      - IJTAG
      - 1687 network
-     - 9 + 52 per open SIB
+     - 10 + 52 per open SIB
      - see Network
    * - 1111 and every code not listed
      - BYPASS
@@ -1075,13 +1089,13 @@ instruction register holds it while ``trst_n`` is low and from the falling edge 
 Network
 -------
 
-SIB 0 is nearest to ``tdo`` and SIB 8 nearest to ``tdi``. An open SIB inserts its
+SIB 0 is nearest to ``tdo`` and SIB 9 nearest to ``tdi``. An open SIB inserts its
 segment on the ``tdi`` side of its own bit, so the SIB bit leaves ``tdo`` before its
 segment. Read as one number shifted LSB first, the data register holds the sections of
-SIB 0 to SIB 8 from the least significant end. A closed SIB's section is its bit alone,
+SIB 0 to SIB 9 from the least significant end. A closed SIB's section is its bit alone,
 and an open SIB's section is its bit followed by the 52 segment bits above it. With every
-SIB closed, bit ``i`` of the 9-bit register is SIB ``i``. With only SIB 0 open, the
-register has 61 bits: [0] SIB 0, [52:1] segment 0 and [60:53] SIBs 1 to 8.
+SIB closed, bit ``i`` of the 10-bit register is SIB ``i``. With only SIB 0 open, the
+register has 62 bits: [0] SIB 0, [52:1] segment 0 and [61:53] SIBs 1 to 9.
 
 .. list-table::
    :header-rows: 1
@@ -1116,6 +1130,9 @@ register has 61 bits: [0] SIB 0, [52:1] segment 0 and [60:53] SIBs 1 to 8.
    * - 8
      - stream registers
      - 0x7000
+   * - 9
+     - throttle registers
+     - 0x7400
 
 A SIB bit captures 1 when the SIB is open and 0 when it is closed. Update-DR opens the
 SIB when its bit holds 1 and closes it otherwise. The path length changes only at
@@ -2835,3 +2852,306 @@ In a run of ``D`` a fourth invariant holds: every other domain's clock gate enab
 in every cycle from the START edge until the run is idle again, and its ``cut_se``,
 ``cut_domain_test``, ``cut_iso``, ``rst_domains`` and test point enable bits stay low.
 No X reaches the MISR, and ``D`` receives exactly its programmed pulses.
+
+Shift throttling
+================
+
+The on-die temperature sensor and the supply monitor pace the loads of logic BIST
+sessions. At throttle level 1 or 2 every shift period of a load is stretched by a
+programmed number of idle cycles, at level 3 shifting holds, and a critical temperature
+aborts the run. Throttling changes only when shift pulses happen. What is shifted,
+captured and compacted is the same at every level, so every signature, result record and
+golden is that of the unthrottled run, and every launch-to-capture interval stays one
+``clk`` period. Capture windows are never stretched or held.
+
+Parameter and ports
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large build
+     - Small build
+     - Range
+   * - ``TEMP_WIDTH``
+     - bits of the temperature code
+     - 10
+     - 10
+     - 6 to 16
+
+A ``TEMP_WIDTH`` outside its range fails elaboration as under Legal region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``mon_temp_code``
+     - in
+     - ``TEMP_WIDTH``
+     - async, see below
+     - latest conversion of the temperature sensor, unsigned, a higher code is a hotter die
+   * - ``mon_temp_toggle``
+     - in
+     - 1
+     - async
+     - changes level once per new conversion
+   * - ``mon_vdd_warn``
+     - in
+     - 1
+     - async
+     - under-voltage warning of the supply monitor, active high
+
+The sensor may run on a clock of its own. It must set ``mon_temp_code`` no later than it
+changes ``mon_temp_toggle`` and hold the code for at least 4 ``clk`` periods after the
+toggle changes, and two toggle changes must be at least 8 ``clk`` periods apart. The code
+bus then needs no synchronizer per bit, because the block takes it into a ``clk``
+register two edges after the toggle change has been synchronized (see Event timing).
+The timing constraints give the code bus a maximum delay of one ``clk`` period from its
+pins to that register. ``mon_vdd_warn`` must stay at each level for at least two ``clk``
+periods. ``mon_temp_toggle`` and ``mon_vdd_warn`` each pass a two-flop synchronizer.
+
+Levels
+------
+
+The unit computes three temperature flags, a critical flag, a supply request and the
+level in force in every cycle, while idle too, so you can read them before you start a
+run.
+
+* Temperature flag ``k`` (``k`` = 1 to 3) sets when the code is ``TH_k`` or more and
+  clears when the code plus ``HYST`` is less than ``TH_k``. Between the two it keeps its
+  value. The sum is formed one bit wider than the code, so it never wraps. The
+  temperature level is the highest ``k`` whose flag is set, whatever the order of the
+  thresholds, and 0 when no flag is set.
+* The critical flag sets and clears in the same way against ``TH_CRIT``.
+* The code is valid from the first conversion taken after ``rst_n``. It is stale while
+  it is not valid, and when ``TEMP_MAX_AGE`` is non-zero, also once 1024 *
+  ``TEMP_MAX_AGE`` cycles have passed since the last conversion was taken.
+* The supply request is on while the synchronized warning is high and for
+  ``SUPPLY_HOLD`` cycles after it falls. While it is on, the supply asks for
+  ``SUPPLY_LEVEL``.
+* The level in force is 3 while the critical flag is set or the code is stale, and
+  otherwise the larger of the temperature level and the supply's level (0 while the
+  supply request is off).
+
+After ``rst_n`` the code reads 0, the flags are clear and the code is not valid, so the
+level in force is 3 until the first conversion is taken. The first toggle change after
+``rst_n`` is taken like any other.
+
+Throttling is on when ``THR_CTRL.enable`` is set. It applies to a run when it is on at
+START and the run's sessions (0 to ``SESSIONS`` - 1) hold no top-up session and no
+diagnostic re-run session. The decision is made at START for the whole run. A tester
+follows the block's timeline in ``clk`` cycles from START, so a stretched session ahead
+of a top-up session would bring every later tester word early. In a run to which
+throttling does not apply every session runs at full rate at every level, and only the
+critical abort acts. With throttling off, the level is still computed and shown, and
+nothing acts on it.
+
+Event timing
+------------
+
+Let ``e0`` be the first ``clk`` edge at which the first synchronizer flop takes a new
+level of ``mon_temp_toggle`` or ``mon_vdd_warn``. An input that changes well away from a
+rising edge of ``clk`` (for example on the falling edge) is taken at the next rising
+edge. One that changes close to a rising edge may be taken at that edge or at the next
+one, so on silicon ``e0`` is uncertain by one cycle and every edge below moves with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Edge
+   * - synchronized toggle or warning changes
+     - ``e0`` + 1
+   * - code taken (``THR_STATUS`` code, valid set, age restarts)
+     - ``e0`` + 2
+   * - temperature flags, critical flag and stale state follow the new code
+     - ``e0`` + 3
+   * - level in force follows the new flags and stale state
+     - ``e0`` + 4
+   * - supply request on, after a rise of the warning first taken at ``e0``
+     - ``e0`` + 2
+   * - supply request off, after a fall of the warning first taken at ``e1``
+     - ``e1`` + 2 + ``SUPPLY_HOLD``, unless the warning rises again before
+   * - level in force follows the supply request
+     - one edge after it changes
+   * - stale state set, with ``C`` the edge that took the last code and ``TEMP_MAX_AGE`` non-zero
+     - ``C`` + 1024 * ``TEMP_MAX_AGE`` + 1, unless a code is taken before
+   * - level in force follows the stale state
+     - one edge after it changes
+   * - critical request (the level in force is 3 because of the critical flag or a stale code)
+     - with the level in force, while throttling is on
+   * - thermal abort pending in a run
+     - one edge after the critical request rises
+
+A write to a threshold, ``HYST``, ``SUPPLY_LEVEL`` or ``TEMP_MAX_AGE`` while idle acts in
+the same way: the flags, the supply's level and the stale state follow it one edge after
+the register changes, and the level in force one edge later. The critical request follows
+a write of the enable one edge after the register changes.
+
+Shift periods
+-------------
+
+In a run to which throttling applies, every shift period of every load of a BIST session
+is paced by the level in force, in whole-chip runs and in runs of one domain alike. Load
+``j`` has shift pulses ``t`` = 0 to ``L`` - 1 (``L`` is ``DOMAIN_CHAIN_LEN[D]`` in a run
+of domain ``D``). Period ``t`` begins at pulse ``t`` and ends at pulse ``t`` + 1, or for the last period
+of a load at ``W0``, the first edge of the capture window or, after the filler load, the
+edge from which the session's tail is timed.
+In an unthrottled period the slice edge ``S0`` = ``P(t)`` + ``H`` presents slice ``t`` +
+1, and the last period has no slice, but ``S0`` is still ``P(L-1)`` + ``H``.
+
+With ``l`` the level in force in the cycle that begins at edge ``P(t)``, and ``g`` =
+``GAP_1`` for ``l`` = 1, ``GAP_2`` for ``l`` = 2 and 0 otherwise:
+
+* the slice edge ``S`` of period ``t`` is the first edge at or after ``S0`` + ``g`` such
+  that the level in force is below 3 in the cycle that ends at ``S``;
+* pulse ``t`` + 1 follows at ``S`` + ``H``, or for the last period of a load ``W0`` =
+  ``S`` + ``H``;
+* the period adds ``S`` - ``S0`` cycles, its wait cycles, which are the cycles that end at
+  ``S0`` to ``S`` - 1.
+
+In the wait cycles no shift pulse and no slice edge happens, every gate of the domains
+under test stays closed and their ``cut_se`` stays high. The ring, the toggle and mask
+LFSRs, the compactor and the MISR step once per shift period as before, so their
+sequences are the same at every level, and ``cut_si`` and ``cut_so`` keep their timing
+against the pulses on either side of the wait. Everything after ``S`` moves later by the
+wait: the capture window follows the load's last period with its own timing from ``W0``,
+and the session's tail follows the filler load's last period.
+
+At a constant level ``k`` = 1 or 2, each period lasts ``DIV`` + ``GAP_k`` cycles and the
+pattern period is ``L * (DIV + GAP_k) + WN``. At level 3 the period holds before its
+slice edge until the level falls. If the level in force falls below 3 at edge ``R``
+(it is below 3 in the cycle that begins at ``R``), the held period's slice edge is ``R`` +
+1 and the next shift pulse ``R`` + 1 + ``H``.
+
+A level change takes effect only at these two points: the level at pulse ``t`` sets
+``g``, and the level in the cycle before each candidate slice edge decides a hold. A
+change inside a capture window, a lead-in, a tail or the exit changes nothing there and
+acts from the first shift period after it. A rise to level 3 between a slice edge and
+the pulse that follows it lets that pulse happen, and the next period holds. A shift
+pulse at edge ``E`` of a throttled load therefore always has the level in force below 3
+in the cycle that ends at ``E`` - ``H``.
+
+Only loads of BIST sessions are stretched or held. The lead-in of a session, capture
+windows, tails, memory sessions and every session of a run to which throttling does not
+apply keep their timing.
+
+The run length at level ``k`` = 1 or 2 throughout is that at level 0 plus (``N`` + 1) *
+``L`` * ``GAP_k`` cycles for each BIST session of ``N`` patterns. A run held at level 3
+ends only by an abort, so set ``TIMEOUT`` for the slowest level that you allow.
+``THR_ADDED`` counts the wait cycles of the run.
+
+Critical abort
+--------------
+
+While throttling is on, the critical request is an abort source beside the ABORT key,
+the TAP reset and the timeout, in every run, also in one to which throttling does not
+apply and in memory sessions. It covers a stale code too. It becomes pending one edge
+after the critical request rises, in the check, the entry and the sessions, and it is
+ignored during the exit handshake like any abort. The run leaves through the normal
+exit, ``ERROR_INFO`` gives abort source 5 (thermal), and ``STICKY`` bit 8 is set with
+``STICKY.done`` at the idle edge. The session in progress gets ``RES_STATUS`` bit 2. An
+abort of this source during the configuration check ends the run as under Abort, with
+``STICKY`` bits 0 and 8.
+
+Every abort source takes effect at once in a wait cycle of a throttled period, as in a
+stream wait: with ``A`` the first edge such that the abort is pending at ``A`` and the
+cycle that begins at ``A`` is a wait cycle, the session ends at ``Z`` = ``A`` + 2 and
+every ``cut_se`` falls (the stop of the exit handshake) at ``A`` + 3. The interrupted load
+neither captures nor closes an interval, also when it is the filler load. Outside wait
+cycles an abort acts at the decision points given under Abort. The critical flag forces
+level 3, so a throttled load holds at its next slice edge and the run leaves within one
+shift period of the critical request, or at the end of the capture window in progress.
+
+The timeout keeps counting through wait cycles. A TAP reset does not touch the throttle.
+
+Configuration check
+-------------------
+
+While throttling is on, START also checks the following, codes 29 and 30 after code 4
+and the stream codes 19 to 21, and code 31 after every session of the run. A refused run
+leaves the chip untouched, as any configuration error does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check, throttling on only
+   * - 29
+     - the critical flag is set
+   * - 30
+     - the code is stale or not yet valid
+   * - 31
+     - throttling applies, the run holds at least one BIST session, and ``TIMEOUT`` is zero
+
+Code 31 exists because a warning that stays high with ``SUPPLY_LEVEL`` 3, or a die that
+stays above ``TH_3`` and below ``TH_CRIT``, would otherwise hold every domain in test
+until a cold reset, with the CPU stopped inside the CUT.
+
+Registers
+---------
+
+The throttle registers lie in their own window at 0x7400, behind SIB 9 of the TAP
+network. The configuration words are RW, reset to zero and written only while idle,
+like every register. Threshold and ``HYST`` fields hold ``TEMP_WIDTH`` bits, and bits at
+or above ``TEMP_WIDTH`` read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x7400
+     - ``THR_CTRL``
+     - RW
+     - 0
+     - [0] enable, [5:4] ``SUPPLY_LEVEL``, [15:8] ``GAP_1``, [23:16] ``GAP_2``, [31:24] ``TEMP_MAX_AGE``
+   * - 0x7404
+     - ``THR_TH_LOW``
+     - RW
+     - 0
+     - [15:0] ``TH_1``, [31:16] ``TH_2``
+   * - 0x7408
+     - ``THR_TH_HIGH``
+     - RW
+     - 0
+     - [15:0] ``TH_3``, [31:16] ``TH_CRIT``
+   * - 0x740C
+     - ``THR_HOLD``
+     - RW
+     - 0
+     - [15:0] ``HYST``, [31:16] ``SUPPLY_HOLD``
+   * - 0x7410
+     - ``THR_STATUS``
+     - RO
+     - 0x03800000
+     - [15:0] code, [18:16] temperature flags 1 to 3, [19] critical flag, [20] synchronized warning, [21] supply request, [22] valid, [23] stale, [25:24] level in force, [27] critical request
+   * - 0x7414
+     - ``THR_RUN``
+     - RO
+     - 0
+     - [1:0] highest level in force of the run, [8] throttled
+   * - 0x7418
+     - ``THR_ADDED``
+     - RO
+     - 0
+     - [31:0] wait cycles added by throttling in the run, saturating at 0xFFFFFFFF
+
+``THR_STATUS`` is live. Its reset value shows the code not valid, stale and level 3,
+with the critical request set only once throttling is enabled. ``THR_RUN`` and
+``THR_ADDED`` are cleared at the edge that accepts START. Each wait cycle of a throttled
+period adds one to ``THR_ADDED`` at the edge that ends it, and the throttled bit is set
+at the same edge with the first one. The highest level takes the level in force of every
+cycle in which the sequencer state is 2 to 9 (past the configuration check) of a run to
+which throttling applies, and stays 0 in any other run. ``rst_n`` clears every throttle
+register, the code, the flags, the counters and the enable. A TAP reset does not touch
+them.

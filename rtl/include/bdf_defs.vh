@@ -51,6 +51,9 @@ localparam [7:0] CFG_ERR_SCOPE_DOMAIN = 8'd25;
 localparam [7:0] CFG_ERR_SCOPE_MODE = 8'd26;
 localparam [7:0] CFG_ERR_SCOPE_SET = 8'd27;
 localparam [7:0] CFG_ERR_SCOPE_TEST_POINT = 8'd28;
+localparam [7:0] CFG_ERR_THR_CRITICAL = 8'd29;
+localparam [7:0] CFG_ERR_THR_STALE = 8'd30;
+localparam [7:0] CFG_ERR_THR_TIMEOUT = 8'd31;
 
 // Sequencer states, visible in STATUS
 localparam [3:0] SEQ_IDLE = 4'd0;
@@ -86,6 +89,15 @@ localparam integer ISO_SETTLE_CYCLES = 2;
 localparam integer ISO_RELEASE_CYCLES = 2;
 localparam integer DOMAIN_FIELD = 3;
 localparam integer DOMAIN_LEN_FIELD = 13;
+
+// Shift throttling
+localparam integer THR_LEVEL_WIDTH = 2;
+localparam integer THR_GAP_WIDTH = 8;
+localparam integer THR_AGE_WIDTH = 8;
+localparam integer THR_AGE_UNIT_CYCLES = 1024;
+localparam integer THR_HOLD_WIDTH = 16;
+localparam integer THR_ADDED_WIDTH = 32;
+localparam [1:0] THR_LEVEL_HOLD = 2'd3;
 
 // Streaming scan
 localparam integer SSN_RX_DEPTH_LOG2 = 5;
@@ -127,7 +139,7 @@ localparam [3:0] TAP_IR_CAPTURE = 4'b0101;
 localparam integer TAP_IDCODE_WIDTH = 32;
 
 // IJTAG network
-localparam integer TAP_SIB_COUNT = 9;
+localparam integer TAP_SIB_COUNT = 10;
 localparam integer TAP_SIB_INDEX_WIDTH = 4;
 localparam integer TAP_SEGMENT_WIDTH = 52;
 

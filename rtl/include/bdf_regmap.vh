@@ -13,6 +13,7 @@ localparam [15:0] RM_PARAM1 = 16'h0008;
 localparam [15:0] RM_PARAM2 = 16'h000C;
 localparam [15:0] RM_PARAM3 = 16'h0010;
 localparam [15:0] RM_PARAM4 = 16'h0014;
+localparam [15:0] RM_PARAM5 = 16'h0018;
 localparam [15:0] RM_CTRL = 16'h0020;
 localparam [15:0] RM_RUN_CFG = 16'h0024;
 localparam [15:0] RM_STATUS = 16'h0028;
@@ -47,6 +48,17 @@ localparam [15:0] RM_STREAM_STATUS = 16'h7008;
 localparam [15:0] RM_STREAM_RX_COUNT = 16'h700C;
 localparam [15:0] RM_STREAM_TX_COUNT = 16'h7010;
 localparam integer RM_STREAM_WORDS = 5;
+
+// Throttle window
+localparam [15:0] RM_THR_BASE = 16'h7400;
+localparam [15:0] RM_THR_CTRL = 16'h7400;
+localparam [15:0] RM_THR_TH_LOW = 16'h7404;
+localparam [15:0] RM_THR_TH_HIGH = 16'h7408;
+localparam [15:0] RM_THR_HOLD = 16'h740C;
+localparam [15:0] RM_THR_STATUS = 16'h7410;
+localparam [15:0] RM_THR_RUN = 16'h7414;
+localparam [15:0] RM_THR_ADDED = 16'h7418;
+localparam integer RM_THR_WORDS = 7;
 
 // Session entry offsets
 localparam [5:0] RM_SESS_CTRL = 6'h00;
@@ -117,7 +129,8 @@ localparam integer RM_STICKY_CONFIG_ERROR_BIT = 4;
 localparam integer RM_STICKY_HANDSHAKE_TIMEOUT_BIT = 5;
 localparam integer RM_STICKY_MEM_REPAIRED_BIT = 6;
 localparam integer RM_STICKY_STREAM_ERROR_BIT = 7;
-localparam integer RM_STICKY_WIDTH = 8;
+localparam integer RM_STICKY_THERMAL_BIT = 8;
+localparam integer RM_STICKY_WIDTH = 9;
 
 // ERROR_INFO fields
 localparam integer RM_ERROR_CODE_LSB = 0;
@@ -133,6 +146,7 @@ localparam [2:0] RM_ABORT_SRC_KEY = 3'd1;
 localparam [2:0] RM_ABORT_SRC_TAP_RESET = 3'd2;
 localparam [2:0] RM_ABORT_SRC_TIMEOUT = 3'd3;
 localparam [2:0] RM_ABORT_SRC_STREAM = 3'd4;
+localparam [2:0] RM_ABORT_SRC_THERMAL = 3'd5;
 
 // RUN_CFG fields
 localparam integer RM_RUN_SESSIONS_LSB = 0;
@@ -199,6 +213,7 @@ localparam integer RM_PARAM4_NUM_MEMS_LSB = 0;
 localparam integer RM_PARAM4_ADDR_WIDTH_LSB = 8;
 localparam integer RM_PARAM4_PIPE_LSB = 16;
 localparam integer RM_PARAM4_SSN_WIDTH_LSB = 24;
+localparam integer RM_PARAM5_TEMP_WIDTH_LSB = 0;
 
 // STREAM_CTRL fields
 localparam integer RM_STREAM_SOURCE_BIT = 0;
@@ -217,6 +232,45 @@ localparam integer RM_STREAM_OVERRUN_BIT = 0;
 localparam integer RM_STREAM_IN_STEP_BIT = 1;
 localparam integer RM_STREAM_NODE_ON_BIT = 2;
 localparam integer RM_STREAM_COUNT_WIDTH = 24;
+
+// THR_CTRL fields
+localparam integer RM_THR_ENABLE_BIT = 0;
+localparam integer RM_THR_SUPPLY_LEVEL_LSB = 4;
+localparam integer RM_THR_SUPPLY_LEVEL_WIDTH = 2;
+localparam integer RM_THR_GAP_1_LSB = 8;
+localparam integer RM_THR_GAP_1_WIDTH = 8;
+localparam integer RM_THR_GAP_2_LSB = 16;
+localparam integer RM_THR_GAP_2_WIDTH = 8;
+localparam integer RM_THR_MAX_AGE_LSB = 24;
+localparam integer RM_THR_MAX_AGE_WIDTH = 8;
+
+// THR_TH_LOW, THR_TH_HIGH and THR_HOLD fields
+localparam integer RM_THR_TH_1_LSB = 0;
+localparam integer RM_THR_TH_2_LSB = 16;
+localparam integer RM_THR_TH_3_LSB = 0;
+localparam integer RM_THR_TH_CRIT_LSB = 16;
+localparam integer RM_THR_HYST_LSB = 0;
+localparam integer RM_THR_SUPPLY_HOLD_LSB = 16;
+localparam integer RM_THR_SUPPLY_HOLD_WIDTH = 16;
+localparam integer RM_THR_TEMP_FIELD_WIDTH = 16;
+
+// THR_STATUS fields
+localparam integer RM_THR_CODE_LSB = 0;
+localparam integer RM_THR_FLAGS_LSB = 16;
+localparam integer RM_THR_FLAGS_WIDTH = 3;
+localparam integer RM_THR_CRITICAL_BIT = 19;
+localparam integer RM_THR_WARN_BIT = 20;
+localparam integer RM_THR_SUPPLY_ON_BIT = 21;
+localparam integer RM_THR_VALID_BIT = 22;
+localparam integer RM_THR_STALE_BIT = 23;
+localparam integer RM_THR_LEVEL_LSB = 24;
+localparam integer RM_THR_LEVEL_WIDTH = 2;
+localparam integer RM_THR_CRIT_REQ_BIT = 27;
+
+// THR_RUN fields
+localparam integer RM_THR_MAX_LEVEL_LSB = 0;
+localparam integer RM_THR_MAX_LEVEL_WIDTH = 2;
+localparam integer RM_THR_THROTTLED_BIT = 8;
 
 // Result STATUS bits
 localparam integer RM_RES_RAN_BIT = 0;
