@@ -36,4 +36,5 @@ rtl/bdf_async_fifo.v
 rtl/bdf_ssn_node.v
 rtl/bdf_ssn_link.v
 rtl/bdf_ssn.v
+rtl/bdf_throttle.v
 rtl/bdf_lbist_top.v
