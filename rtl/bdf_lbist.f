@@ -11,6 +11,7 @@ rtl/bdf_regfile_results.v
 rtl/bdf_regfile_golden.v
 rtl/bdf_regfile_mem.v
 rtl/bdf_regfile_stream.v
+rtl/bdf_regfile_throttle.v
 rtl/bdf_seq.v
 rtl/bdf_seq_check.v
 rtl/bdf_seq_session.v

@@ -16,6 +16,7 @@
 -GMEM_ADDR_WIDTH=80\'h610CD29D2B4298E4298E
 -GMEM_DOMAIN=48\'hFAC688FAC688
 -GMBIST_PIPE=2
+-GTEMP_WIDTH=10
 -GCHAIN_DOMAIN=1536\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688
 -GTP_CTRL_DOMAIN=768\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688
 -GTP_OBS_DOMAIN=768\'hFAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688FAC688

@@ -16,6 +16,7 @@
 -GMEM_ADDR_WIDTH=80\'h0000000000000003214C
 -GMEM_DOMAIN=48\'h000000000208
 -GMBIST_PIPE=1
+-GTEMP_WIDTH=10
 -GCHAIN_DOMAIN=1536\'h208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208
 -GTP_CTRL_DOMAIN=768\'h208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208
 -GTP_OBS_DOMAIN=768\'h208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208208

@@ -21,6 +21,8 @@ module bdf_lbist_top #(
     parameter         [47:0] MEM_DOMAIN       = 48'h000000000208,
     parameter integer        MBIST_PIPE       = 1,
 
+    parameter integer TEMP_WIDTH = 10,
+
     parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
     parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
     parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
@@ -80,7 +82,11 @@ module bdf_lbist_top #(
     output wire                        mbist_cmd_repair,
     output wire [        NUM_MEMS-1:0] mbist_mem_sel,
     output wire                        mbist_chain_si,
-    input  wire                        mbist_chain_so
+    input  wire                        mbist_chain_so,
+
+    input wire [TEMP_WIDTH-1:0] mon_temp_code,
+    input wire                  mon_temp_toggle,
+    input wire                  mon_vdd_warn
 );
 
   `include "bdf_defs.vh"
@@ -106,7 +112,8 @@ module bdf_lbist_top #(
       (NUM_TP_CTRL >= 0) && (NUM_TP_CTRL <= 256) &&
       (NUM_TP_OBS >= 0) && (NUM_TP_OBS <= 256) &&
       (CPU_IN_CUT >= 0) && (CPU_IN_CUT <= 1) &&
-      (SSN_WIDTH >= 1) && (SSN_WIDTH <= 32);
+      (SSN_WIDTH >= 1) && (SSN_WIDTH <= 32) &&
+      (TEMP_WIDTH >= 6) && (TEMP_WIDTH <= 16);
   localparam LEGAL_SEPARATION = MAX_CHAIN_LEN <= bdf_ps_sep(PRPG_WIDTH, CHAIN_LOG2);
 
   // Reject memory tables with an entry out of range or without a memory of full depth
@@ -411,6 +418,35 @@ module bdf_lbist_top #(
   wire [               2:0] mb_win_wr_word;
   wire [              31:0] mb_win_wdata;
 
+  // Shift throttle
+  wire                      rf_thr_enable;
+  wire [               1:0] rf_thr_supply_level;
+  wire [               7:0] rf_thr_gap_1;
+  wire [               7:0] rf_thr_gap_2;
+  wire [               7:0] rf_thr_max_age;
+  wire [    TEMP_WIDTH-1:0] rf_thr_th_1;
+  wire [    TEMP_WIDTH-1:0] rf_thr_th_2;
+  wire [    TEMP_WIDTH-1:0] rf_thr_th_3;
+  wire [    TEMP_WIDTH-1:0] rf_thr_th_crit;
+  wire [    TEMP_WIDTH-1:0] rf_thr_hyst;
+  wire [              15:0] rf_thr_supply_hold;
+  wire [    TEMP_WIDTH-1:0] thr_code;
+  wire [               2:0] thr_flags;
+  wire                      thr_critical;
+  wire                      thr_warn;
+  wire                      thr_supply_on;
+  wire                      thr_valid;
+  wire                      thr_stale;
+  wire [               1:0] thr_level;
+  wire                      thr_crit_req;
+  wire [               1:0] thr_max_level;
+  wire                      thr_throttled;
+  wire [              31:0] thr_added;
+  wire                      seq_throttle;
+  wire                      seq_thr_run;
+  wire                      seq_evt_thermal;
+  wire                      shift_thr_wait;
+
   // Test access port, IJTAG network and bridge
   wire [               3:0] tap_state;
   wire                      tap_ijtag_select;
@@ -522,7 +558,8 @@ module bdf_lbist_top #(
       .MBIST_ADDR_WIDTH(MBIST_ADDR_WIDTH),
       .MBIST_PIPE(MBIST_PIPE),
       .MEM_INDEX_BITS(MEM_INDEX_BITS),
-      .SSN_WIDTH(SSN_WIDTH)
+      .SSN_WIDTH(SSN_WIDTH),
+      .TEMP_WIDTH(TEMP_WIDTH)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -599,6 +636,7 @@ module bdf_lbist_top #(
       .seq_cfg_session(seq_cfg_session),
       .seq_evt_hs_timeout(seq_evt_hs_timeout),
       .seq_abort_source(seq_abort_source),
+      .seq_evt_thermal(seq_evt_thermal),
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
@@ -629,8 +667,74 @@ module bdf_lbist_top #(
       .ssn_in_step(ssn_in_step),
       .ssn_node_on(ssn_node_on),
       .ssn_rx_count(ssn_rx_count),
-      .ssn_tx_count(ssn_tx_count)
+      .ssn_tx_count(ssn_tx_count),
+      .rf_thr_enable(rf_thr_enable),
+      .rf_thr_supply_level(rf_thr_supply_level),
+      .rf_thr_gap_1(rf_thr_gap_1),
+      .rf_thr_gap_2(rf_thr_gap_2),
+      .rf_thr_max_age(rf_thr_max_age),
+      .rf_thr_th_1(rf_thr_th_1),
+      .rf_thr_th_2(rf_thr_th_2),
+      .rf_thr_th_3(rf_thr_th_3),
+      .rf_thr_th_crit(rf_thr_th_crit),
+      .rf_thr_hyst(rf_thr_hyst),
+      .rf_thr_supply_hold(rf_thr_supply_hold),
+      .thr_code(thr_code),
+      .thr_flags(thr_flags),
+      .thr_critical(thr_critical),
+      .thr_warn(thr_warn),
+      .thr_supply_on(thr_supply_on),
+      .thr_valid(thr_valid),
+      .thr_stale(thr_stale),
+      .thr_level(thr_level),
+      .thr_crit_req(thr_crit_req),
+      .thr_max_level(thr_max_level),
+      .thr_throttled(thr_throttled),
+      .thr_added(thr_added)
   );
+
+  // Temperature sensor and supply monitor
+  bdf_throttle #(
+      .TEMP_WIDTH(TEMP_WIDTH)
+  ) u_throttle (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .mon_temp_code(mon_temp_code),
+      .mon_temp_toggle(mon_temp_toggle),
+      .mon_vdd_warn(mon_vdd_warn),
+      .rf_thr_enable(rf_thr_enable),
+      .rf_thr_supply_level(rf_thr_supply_level),
+      .rf_thr_max_age(rf_thr_max_age),
+      .rf_thr_th_1(rf_thr_th_1),
+      .rf_thr_th_2(rf_thr_th_2),
+      .rf_thr_th_3(rf_thr_th_3),
+      .rf_thr_th_crit(rf_thr_th_crit),
+      .rf_thr_hyst(rf_thr_hyst),
+      .rf_thr_supply_hold(rf_thr_supply_hold),
+      .seq_run_start(seq_run_start),
+      .seq_thr_run(seq_thr_run),
+      .shift_thr_wait(shift_thr_wait),
+      .thr_code(thr_code),
+      .thr_flags(thr_flags),
+      .thr_critical(thr_critical),
+      .thr_warn(thr_warn),
+      .thr_supply_on(thr_supply_on),
+      .thr_valid(thr_valid),
+      .thr_stale(thr_stale),
+      .thr_level(thr_level),
+      .thr_crit_req(thr_crit_req),
+      .thr_max_level(thr_max_level),
+      .thr_throttled(thr_throttled),
+      .thr_added(thr_added)
+  );
+
+  // Hold the throttle out of every run until the sequencer and shift controller take it
+  assign seq_throttle = 1'b0;
+  assign seq_thr_run = 1'b0;
+  assign seq_evt_thermal = 1'b0;
+  assign shift_thr_wait = 1'b0;
+  wire unused_throttle = ^{seq_throttle, rf_thr_gap_1, rf_thr_gap_2, thr_level, thr_critical,
+      thr_stale, thr_crit_req};
 
   bdf_seq #(
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),

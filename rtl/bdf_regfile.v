@@ -16,7 +16,8 @@ module bdf_regfile #(
     parameter integer MBIST_ADDR_WIDTH = 12,
     parameter integer MBIST_PIPE       = 1,
     parameter integer MEM_INDEX_BITS   = 4,
-    parameter integer SSN_WIDTH        = 8
+    parameter integer SSN_WIDTH        = 8,
+    parameter integer TEMP_WIDTH       = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -97,6 +98,7 @@ module bdf_regfile #(
     input wire [            2:0] seq_cfg_session,
     input wire                   seq_evt_hs_timeout,
     input wire [            2:0] seq_abort_source,
+    input wire                   seq_evt_thermal,
     input wire                   seq_res_clear,
     input wire                   seq_res_ran,
     input wire                   seq_res_aborted,
@@ -130,7 +132,31 @@ module bdf_regfile #(
     input  wire        ssn_in_step,
     input  wire        ssn_node_on,
     input  wire [23:0] ssn_rx_count,
-    input  wire [23:0] ssn_tx_count
+    input  wire [23:0] ssn_tx_count,
+
+    output wire                  rf_thr_enable,
+    output wire [           1:0] rf_thr_supply_level,
+    output wire [           7:0] rf_thr_gap_1,
+    output wire [           7:0] rf_thr_gap_2,
+    output wire [           7:0] rf_thr_max_age,
+    output wire [TEMP_WIDTH-1:0] rf_thr_th_1,
+    output wire [TEMP_WIDTH-1:0] rf_thr_th_2,
+    output wire [TEMP_WIDTH-1:0] rf_thr_th_3,
+    output wire [TEMP_WIDTH-1:0] rf_thr_th_crit,
+    output wire [TEMP_WIDTH-1:0] rf_thr_hyst,
+    output wire [          15:0] rf_thr_supply_hold,
+    input  wire [TEMP_WIDTH-1:0] thr_code,
+    input  wire [           2:0] thr_flags,
+    input  wire                  thr_critical,
+    input  wire                  thr_warn,
+    input  wire                  thr_supply_on,
+    input  wire                  thr_valid,
+    input  wire                  thr_stale,
+    input  wire [           1:0] thr_level,
+    input  wire                  thr_crit_req,
+    input  wire [           1:0] thr_max_level,
+    input  wire                  thr_throttled,
+    input  wire [          31:0] thr_added
 );
 
   `include "bdf_regmap.vh"
@@ -150,6 +176,7 @@ module bdf_regfile #(
   localparam [15:0] GOLDEN_LIMIT = RM_GOLDEN_BASE + GOLDEN_DEPTH[15:0] * RM_GOLDEN_STRIDE;
   localparam [15:0] MEM_LIMIT = RM_MEM_BASE + NUM_MEMS[15:0] * RM_MEM_STRIDE;
   localparam [15:0] STREAM_LIMIT = RM_STREAM_BASE + RM_STREAM_WORDS[15:0] * 16'd4;
+  localparam [15:0] THROTTLE_LIMIT = RM_THR_BASE + RM_THR_WORDS[15:0] * 16'd4;
   localparam [15:0] SESSION_WORD_MAP = (16'd2 << RM_SESS_MEM_SET[5:2]) - 16'd1;
   localparam [2:0] MEM_FIRST_RW_WORD = RM_MEM_FIRST_RW_WORD[2:0];
   localparam [7:0] TP_CTRL_WORD_MAP = (TP_CTRL_WORDS >= 8) ? 8'hFF : (8'd1 << TP_CTRL_WORDS) - 8'd1;
@@ -175,6 +202,7 @@ module bdf_regfile #(
   localparam [31:0] PARAM4_VALUE = (NUM_MEMS << RM_PARAM4_NUM_MEMS_LSB) |
       (MBIST_ADDR_WIDTH << RM_PARAM4_ADDR_WIDTH_LSB) | (MBIST_PIPE << RM_PARAM4_PIPE_LSB) |
       (SSN_WIDTH << RM_PARAM4_SSN_WIDTH_LSB);
+  localparam [31:0] PARAM5_VALUE = TEMP_WIDTH << RM_PARAM5_TEMP_WIDTH_LSB;
 
   // Read windows
   localparam integer SEL_GLOBAL = 0;
@@ -186,7 +214,8 @@ module bdf_regfile #(
   localparam integer SEL_TP_OBS = 6;
   localparam integer SEL_MEM = 7;
   localparam integer SEL_STREAM = 8;
-  localparam integer SEL_COUNT = 9;
+  localparam integer SEL_THROTTLE = 9;
+  localparam integer SEL_COUNT = 10;
 
   reg apb_rsp_valid_q;
   reg apb_rsp_error_q;
@@ -220,6 +249,7 @@ module bdf_regfile #(
   wire [31:0] tp_obs_read_data;
   wire [31:0] mem_read_data;
   wire [31:0] stream_read_data;
+  wire [31:0] throttle_read_data;
 
   // Find the requests that need the golden RAM
   wire locked = seq_busy || start_pending_q;
@@ -254,6 +284,7 @@ module bdf_regfile #(
   wire in_golden = req_addr >= RM_GOLDEN_BASE && req_addr < GOLDEN_LIMIT;
   wire in_mem = req_addr >= RM_MEM_BASE && req_addr < MEM_LIMIT;
   wire in_stream = req_addr >= RM_STREAM_BASE && req_addr < STREAM_LIMIT;
+  wire in_throttle = req_addr >= RM_THR_BASE && req_addr < THROTTLE_LIMIT;
 
   // Decode the global registers
   wire [7:0] global_word = req_addr[9:2];
@@ -263,6 +294,7 @@ module bdf_regfile #(
   wire hit_param2 = in_global && global_word == RM_PARAM2[9:2];
   wire hit_param3 = in_global && global_word == RM_PARAM3[9:2];
   wire hit_param4 = in_global && global_word == RM_PARAM4[9:2];
+  wire hit_param5 = in_global && global_word == RM_PARAM5[9:2];
   wire hit_ctrl = in_global && global_word == RM_CTRL[9:2];
   wire hit_run_cfg = in_global && global_word == RM_RUN_CFG[9:2];
   wire hit_status = in_global && global_word == RM_STATUS[9:2];
@@ -274,7 +306,7 @@ module bdf_regfile #(
   wire hit_timeout = in_global && global_word == RM_TIMEOUT[9:2];
 
   wire global_read_only = hit_id || hit_param0 || hit_param1 || hit_param2 || hit_param3 ||
-      hit_param4 || hit_status || hit_error_info || hit_pattern_live;
+      hit_param4 || hit_param5 || hit_status || hit_error_info || hit_pattern_live;
   wire global_mapped = global_read_only || hit_ctrl || hit_run_cfg || hit_sticky ||
       hit_irq_en || hit_shift_cfg || hit_timeout;
 
@@ -289,19 +321,24 @@ module bdf_regfile #(
   wire hit_stream_node = in_stream && req_addr[4:2] == RM_STREAM_NODE[4:2];
   wire stream_read_only = in_stream && !hit_stream_ctrl && !hit_stream_node;
 
+  // Decode the throttle window, its status words follow the configuration words
+  wire throttle_read_only = in_throttle && req_addr[4:2] >= RM_THR_STATUS[4:2];
+
   wire [SEL_COUNT-1:0] window;
-  assign window[SEL_GLOBAL]  = global_mapped;
-  assign window[SEL_SESSION] = session_mapped;
-  assign window[SEL_RESULT]  = in_result;
-  assign window[SEL_SEED]    = in_seed;
-  assign window[SEL_MASK]    = in_mask;
-  assign window[SEL_TP_CTRL] = tp_ctrl_mapped;
-  assign window[SEL_TP_OBS]  = tp_obs_mapped;
-  assign window[SEL_MEM]     = in_mem;
-  assign window[SEL_STREAM]  = in_stream;
+  assign window[SEL_GLOBAL]   = global_mapped;
+  assign window[SEL_SESSION]  = session_mapped;
+  assign window[SEL_RESULT]   = in_result;
+  assign window[SEL_SEED]     = in_seed;
+  assign window[SEL_MASK]     = in_mask;
+  assign window[SEL_TP_CTRL]  = tp_ctrl_mapped;
+  assign window[SEL_TP_OBS]   = tp_obs_mapped;
+  assign window[SEL_MEM]      = in_mem;
+  assign window[SEL_STREAM]   = in_stream;
+  assign window[SEL_THROTTLE] = in_throttle;
 
   wire mapped = |window || in_golden;
-  wire read_only = global_read_only || in_result || mem_read_only || stream_read_only;
+  wire read_only = global_read_only || in_result || mem_read_only || stream_read_only ||
+      throttle_read_only;
 
   // Check the command keys and the lock
   wire full_strobe = req_strb == 4'b1111;
@@ -425,6 +462,7 @@ module bdf_regfile #(
     sticky_set[RM_STICKY_HANDSHAKE_TIMEOUT_BIT] = seq_evt_hs_timeout;
     sticky_set[RM_STICKY_MEM_REPAIRED_BIT] = seq_res_mem_repaired;
     sticky_set[RM_STICKY_STREAM_ERROR_BIT] = ssn_overrun && !ssn_overrun_q;
+    sticky_set[RM_STICKY_THERMAL_BIT] = seq_evt_thermal;
   end
 
   wire [31:0] sticky_clear = (register_write && hit_sticky) ? (req_wdata & write_mask) : 32'd0;
@@ -454,7 +492,7 @@ module bdf_regfile #(
         error_info_q[RM_ERROR_CODE_LSB+:RM_ERROR_CODE_WIDTH] <= seq_cfg_code;
         error_info_q[RM_ERROR_SESSION_LSB+:RM_ERROR_SESSION_WIDTH] <= seq_cfg_session;
       end
-      if (seq_evt_aborted || seq_evt_timeout) begin
+      if (seq_evt_aborted || seq_evt_timeout || seq_evt_thermal) begin
         error_info_q[RM_ABORT_SOURCE_LSB+:RM_ABORT_SOURCE_WIDTH] <= seq_abort_source;
       end
     end
@@ -487,6 +525,7 @@ module bdf_regfile #(
       RM_PARAM2[6:2]: global_read_data = PARAM2_VALUE;
       RM_PARAM3[6:2]: global_read_data = PARAM3_VALUE;
       RM_PARAM4[6:2]: global_read_data = PARAM4_VALUE;
+      RM_PARAM5[6:2]: global_read_data = PARAM5_VALUE;
       RM_RUN_CFG[6:2]: global_read_data = run_cfg_q;
       RM_STATUS[6:2]: global_read_data = status_word;
       RM_STICKY[6:2]: global_read_data = sticky_q;
@@ -509,7 +548,8 @@ module bdf_regfile #(
       ({32{read_sel_q[SEL_TP_CTRL]}} & tp_ctrl_read_data) |
       ({32{read_sel_q[SEL_TP_OBS]}} & tp_obs_read_data) |
       ({32{read_sel_q[SEL_MEM]}} & mem_read_data) |
-      ({32{read_sel_q[SEL_STREAM]}} & stream_read_data);
+      ({32{read_sel_q[SEL_STREAM]}} & stream_read_data) |
+      ({32{read_sel_q[SEL_THROTTLE]}} & throttle_read_data);
 
   assign apb_rsp_valid = apb_rsp_valid_q;
   assign apb_rsp_error = apb_rsp_error_q;
@@ -648,6 +688,42 @@ module bdf_regfile #(
       .rf_ssn_tx_en(rf_ssn_tx_en),
       .rf_ssn_packet_m1(rf_ssn_packet_m1),
       .rf_ssn_offset(rf_ssn_offset)
+  );
+
+  bdf_regfile_throttle #(
+      .TEMP_WIDTH(TEMP_WIDTH)
+  ) u_throttle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(register_write && in_throttle),
+      .write_address(req_addr[4:2]),
+      .write_data(req_wdata),
+      .write_mask(write_mask),
+      .read_address(read_address_q[2:0]),
+      .read_data(throttle_read_data),
+      .thr_code(thr_code),
+      .thr_flags(thr_flags),
+      .thr_critical(thr_critical),
+      .thr_warn(thr_warn),
+      .thr_supply_on(thr_supply_on),
+      .thr_valid(thr_valid),
+      .thr_stale(thr_stale),
+      .thr_level(thr_level),
+      .thr_crit_req(thr_crit_req),
+      .thr_max_level(thr_max_level),
+      .thr_throttled(thr_throttled),
+      .thr_added(thr_added),
+      .rf_thr_enable(rf_thr_enable),
+      .rf_thr_supply_level(rf_thr_supply_level),
+      .rf_thr_gap_1(rf_thr_gap_1),
+      .rf_thr_gap_2(rf_thr_gap_2),
+      .rf_thr_max_age(rf_thr_max_age),
+      .rf_thr_th_1(rf_thr_th_1),
+      .rf_thr_th_2(rf_thr_th_2),
+      .rf_thr_th_3(rf_thr_th_3),
+      .rf_thr_th_crit(rf_thr_th_crit),
+      .rf_thr_hyst(rf_thr_hyst),
+      .rf_thr_supply_hold(rf_thr_supply_hold)
   );
 
   bdf_regfile_golden #(

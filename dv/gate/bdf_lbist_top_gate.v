@@ -19,6 +19,7 @@ module bdf_lbist_top #(
     parameter         [79:0] MEM_ADDR_WIDTH   = 80'h0000000000000003214C,
     parameter         [47:0] MEM_DOMAIN       = 48'h000000000208,
     parameter integer        MBIST_PIPE       = 1,
+    parameter integer        TEMP_WIDTH       = 10,
 
     parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
     parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
@@ -79,7 +80,11 @@ module bdf_lbist_top #(
     output wire                        mbist_cmd_repair,
     output wire [        NUM_MEMS-1:0] mbist_mem_sel,
     output wire                        mbist_chain_si,
-    input  wire                        mbist_chain_so
+    input  wire                        mbist_chain_so,
+
+    input wire [TEMP_WIDTH-1:0] mon_temp_code,
+    input wire                  mon_temp_toggle,
+    input wire                  mon_vdd_warn
 );
 
   // The memory and domain tables are fixed in the netlist
@@ -138,7 +143,10 @@ module bdf_lbist_top #(
       .mbist_cmd_repair    (mbist_cmd_repair),
       .mbist_mem_sel       (mbist_mem_sel),
       .mbist_chain_si      (mbist_chain_si),
-      .mbist_chain_so      (mbist_chain_so)
+      .mbist_chain_so      (mbist_chain_so),
+      .mon_temp_code       (mon_temp_code),
+      .mon_temp_toggle     (mon_temp_toggle),
+      .mon_vdd_warn        (mon_vdd_warn)
   );
 
 endmodule

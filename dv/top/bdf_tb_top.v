@@ -27,6 +27,8 @@ module bdf_tb_top #(
     parameter         [ 47:0] MEM_SPARE_ROWS   = {3'd1, 3'd1, 3'd2, 3'd1},
     parameter         [ 31:0] MEM_SPARE_COLS   = {2'd1, 2'd2, 2'd1, 2'd1},
 
+    parameter integer TEMP_WIDTH = 10,
+
     parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
     parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
     parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
@@ -149,6 +151,17 @@ module bdf_tb_top #(
   // Drive real X only where the simulator has four states
   assign x_src = (X_MODE == XMODE_UNKNOWN) ? 8'bxxxx_xxxx : tb_x_state_q[7:0];
 
+  // Temperature sensor and supply monitor, quiet unless a test drives them
+  reg [TEMP_WIDTH-1:0] mon_temp_code;
+  reg                  mon_temp_toggle;
+  reg                  mon_vdd_warn;
+
+  initial begin
+    mon_temp_code   = {TEMP_WIDTH{1'b0}};
+    mon_temp_toggle = 1'b0;
+    mon_vdd_warn    = 1'b0;
+  end
+
   // Block under test
   bdf_lbist_top #(
       .NUM_CHAINS      (NUM_CHAINS),
@@ -169,6 +182,7 @@ module bdf_tb_top #(
       .MEM_ADDR_WIDTH  (MEM_ADDR_WIDTH),
       .MEM_DOMAIN      (MEM_DOMAIN),
       .MBIST_PIPE      (MBIST_PIPE),
+      .TEMP_WIDTH      (TEMP_WIDTH),
       .CHAIN_DOMAIN    (CHAIN_DOMAIN),
       .TP_CTRL_DOMAIN  (TP_CTRL_DOMAIN),
       .TP_OBS_DOMAIN   (TP_OBS_DOMAIN),
@@ -220,7 +234,10 @@ module bdf_tb_top #(
       .mbist_cmd_repair    (mbist_cmd_repair),
       .mbist_mem_sel       (mbist_mem_sel),
       .mbist_chain_si      (mbist_chain_si),
-      .mbist_chain_so      (mbist_chain_so)
+      .mbist_chain_so      (mbist_chain_so),
+      .mon_temp_code       (mon_temp_code),
+      .mon_temp_toggle     (mon_temp_toggle),
+      .mon_vdd_warn        (mon_vdd_warn)
   );
 
   // Memories in their collars, chained from collar 0 to collar NUM_MEMS - 1
