@@ -7,14 +7,14 @@ module bdf_ijtag (
     input  wire [  3:0] tap_state,
     input  wire         tap_ijtag_select,
     input  wire         tap_reset_tck,
-    input  wire [  8:0] bridge_tck_done,
+    input  wire [  9:0] bridge_tck_done,
     input  wire [ 31:0] bridge_tck_rdata,
     input  wire         bridge_tck_error,
     output wire         ijtag_tdo,
-    output wire [  8:0] ijtag_busy,
-    output wire [  8:0] ijtag_write,
-    output wire [125:0] ijtag_offset,
-    output wire [287:0] ijtag_wdata
+    output wire [  9:0] ijtag_busy,
+    output wire [  9:0] ijtag_write,
+    output wire [139:0] ijtag_offset,
+    output wire [319:0] ijtag_wdata
 );
 
   `include "bdf_defs.vh"
@@ -30,7 +30,7 @@ module bdf_ijtag (
   wire ijtag_shift = tap_ijtag_select && tap_state == TAP_SHIFT_DR;
   wire ijtag_update = tap_ijtag_select && tap_state == TAP_UPDATE_DR;
 
-  // Chain the sections from TDI at SIB 8 to TDO at SIB 0
+  // Chain the sections from TDI at SIB 9 to TDO at SIB 0
   wire [TAP_SIB_COUNT:0] ijtag_chain;
 
   assign ijtag_chain[TAP_SIB_COUNT] = tdi;

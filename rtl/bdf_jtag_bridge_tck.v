@@ -5,10 +5,10 @@ module bdf_jtag_bridge_tck (
     input  wire         trst_n,
     input  wire         bridge_link_rst_n,
     input  wire         tap_reset_tck,
-    input  wire [  8:0] ijtag_busy,
-    input  wire [  8:0] ijtag_write,
-    input  wire [125:0] ijtag_offset,
-    input  wire [287:0] ijtag_wdata,
+    input  wire [  9:0] ijtag_busy,
+    input  wire [  9:0] ijtag_write,
+    input  wire [139:0] ijtag_offset,
+    input  wire [319:0] ijtag_wdata,
     input  wire         bridge_clk_ack,
     input  wire [ 31:0] bridge_clk_rdata,
     input  wire         bridge_clk_error,
@@ -16,7 +16,7 @@ module bdf_jtag_bridge_tck (
     output wire         bridge_tck_write,
     output wire [ 15:0] bridge_tck_addr,
     output wire [ 31:0] bridge_tck_wdata,
-    output wire [  8:0] bridge_tck_done,
+    output wire [  9:0] bridge_tck_done,
     output wire [ 31:0] bridge_tck_rdata,
     output wire         bridge_tck_error
 );
@@ -30,6 +30,7 @@ module bdf_jtag_bridge_tck (
 
   // List the window bases in SIB order, the global window starting at ID
   localparam [16*TAP_SIB_COUNT-1:0] WINDOW_BASES = {
+    RM_THR_BASE,
     RM_STREAM_BASE,
     RM_MEM_BASE,
     RM_GOLDEN_BASE,

@@ -453,11 +453,11 @@ module bdf_lbist_top #(
   wire                      tap_reset_tck;
   wire                      tap_reset_async;
   wire                      ijtag_tdo;
-  wire [               8:0] ijtag_busy;
-  wire [               8:0] ijtag_write;
-  wire [             125:0] ijtag_offset;
-  wire [             287:0] ijtag_wdata;
-  wire [               8:0] bridge_tck_done;
+  wire [               9:0] ijtag_busy;
+  wire [               9:0] ijtag_write;
+  wire [             139:0] ijtag_offset;
+  wire [             319:0] ijtag_wdata;
+  wire [               9:0] bridge_tck_done;
   wire [              31:0] bridge_tck_rdata;
   wire                      bridge_tck_error;
 

@@ -60,7 +60,7 @@ module bdf_bridge_formal (
   logic [3:0] taken_tag_q;
   logic [SEGMENTS-1:0] segment_clk_reset_q;
 
-  logic [8:0] bridge_tck_done;
+  logic [9:0] bridge_tck_done;
   logic [31:0] bridge_tck_rdata;
   logic bridge_tck_error;
 
@@ -162,14 +162,14 @@ module bdf_bridge_formal (
   end
 
   // Design under proof
-  logic [  8:0] ijtag_busy;
-  logic [  8:0] ijtag_write;
-  logic [125:0] ijtag_offset;
-  logic [287:0] ijtag_wdata;
+  logic [  9:0] ijtag_busy;
+  logic [  9:0] ijtag_write;
+  logic [139:0] ijtag_offset;
+  logic [319:0] ijtag_wdata;
 
   always_comb begin
-    ijtag_busy   = {7'd0, segment_busy_q};
-    ijtag_write  = {7'd0, segment_write_q};
+    ijtag_busy   = {8'd0, segment_busy_q};
+    ijtag_write  = {8'd0, segment_write_q};
     ijtag_offset = '0;
     ijtag_wdata  = '0;
     for (int segment = 0; segment < SEGMENTS; segment++) begin
@@ -224,7 +224,7 @@ module bdf_bridge_formal (
   always @(posedge tck) begin
     if (started && trst_n) begin
       assert ((bridge_tck_done & ~ijtag_busy) == '0);
-      assert ((bridge_tck_done & (bridge_tck_done - 9'd1)) == '0);
+      assert ((bridge_tck_done & (bridge_tck_done - 10'd1)) == '0);
 `ifdef ANSWER
       for (int segment = 0; segment < SEGMENTS; segment++) begin
         if (bridge_tck_done[segment]) begin

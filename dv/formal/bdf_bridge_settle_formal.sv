@@ -8,7 +8,7 @@ module bdf_bridge_settle_formal #(
 ) (
     input logic       clk,
     input logic       tck,
-    input logic [8:0] segment_busy,
+    input logic [9:0] segment_busy,
     input logic       tap_reset_tck,
     input logic       regfile_grant,
     input logic       regfile_error
@@ -43,7 +43,7 @@ module bdf_bridge_settle_formal #(
   end
 
   // Design under proof
-  logic [8:0] bridge_tck_done;
+  logic [9:0] bridge_tck_done;
   logic [31:0] bridge_tck_rdata;
   logic bridge_tck_error;
   logic tap_reset_level;
@@ -54,9 +54,9 @@ module bdf_bridge_settle_formal #(
       .tap_reset_tck(tap_reset_tck),
       .tap_reset_async(tap_reset_tck),
       .ijtag_busy(segment_busy),
-      .ijtag_write(9'd0),
-      .ijtag_offset(126'd0),
-      .ijtag_wdata(288'd0),
+      .ijtag_write(10'd0),
+      .ijtag_offset(140'd0),
+      .ijtag_wdata(320'd0),
       .bridge_tck_done(bridge_tck_done),
       .bridge_tck_rdata(bridge_tck_rdata),
       .bridge_tck_error(bridge_tck_error),

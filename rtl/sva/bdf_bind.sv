@@ -200,6 +200,7 @@ bind bdf_lbist_top bdf_tap_checker u_tap_checker (
     .tap_ir(u_tap.tap_ir_q),
     .tap_ir_shift(u_tap.tap_ir_shift_q),
     .ijtag_open({
+      u_ijtag.g_sib[9].ijtag_open_q,
       u_ijtag.g_sib[8].ijtag_open_q,
       u_ijtag.g_sib[7].ijtag_open_q,
       u_ijtag.g_sib[6].ijtag_open_q,

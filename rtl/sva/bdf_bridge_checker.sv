@@ -3,8 +3,8 @@
 module bdf_bridge_checker (
     input wire        tck,
     input wire        trst_n,
-    input wire [ 8:0] ijtag_busy,
-    input wire [ 8:0] bridge_tck_done,
+    input wire [ 9:0] ijtag_busy,
+    input wire [ 9:0] bridge_tck_done,
     input wire        bridge_tck_req,
     input wire        bridge_tck_write,
     input wire [15:0] bridge_tck_addr,
@@ -40,18 +40,18 @@ module bdf_bridge_checker (
   // The done strobe changes only at rising edges and the segment status only at falling
   // edges, so the status is taken from the rising edge before. A check on the rising edge
   // would depend on whether the simulator samples the strobe before or after it falls.
-  logic [8:0] busy_at_rise_q;
+  logic [9:0] busy_at_rise_q;
 
   always @(posedge tck) busy_at_rise_q <= ijtag_busy;
 
   // An answer goes only to a segment that waits for one, one segment at a time
   bridge_done_to_waiting :
   assert property (@(negedge tck) disable iff (!trst_n || !tck_armed)
-      (bridge_tck_done & ~busy_at_rise_q) == 9'd0);
+      (bridge_tck_done & ~busy_at_rise_q) == 10'd0);
 
   bridge_done_single :
   assert property (@(negedge tck) disable iff (!trst_n || !tck_armed)
-      (bridge_tck_done & (bridge_tck_done - 9'd1)) == 9'd0);
+      (bridge_tck_done & (bridge_tck_done - 10'd1)) == 10'd0);
 
   // Number the requests as the TCK half raises them. The number of the request in flight
   // counts from the raise itself, because the clk half can see it before the next tck edge.
@@ -137,7 +137,7 @@ module bdf_bridge_checker (
   // answer after an rst_n reset during the request
   bridge_answer_own :
   assert property (@(negedge tck) disable iff (!trst_n || !tck_armed || !clk_armed)
-      bridge_tck_done != 9'd0 |-> answered_number == request_number &&
+      bridge_tck_done != 10'd0 |-> answered_number == request_number &&
           {bridge_tck_rdata, bridge_tck_error} == {answer_rdata, answer_error} ||
           bridge_tck_error && bridge_tck_rdata == 32'd0 &&
           (resets_at_request != clk_resets || settling_at_request));

@@ -9,8 +9,8 @@ module bdf_tap_checker (
     input wire        tdo_en,
     input wire [ 3:0] tap_ir,
     input wire [ 3:0] tap_ir_shift,
-    input wire [ 8:0] ijtag_open,
-    input wire [ 8:0] ijtag_busy,
+    input wire [ 9:0] ijtag_open,
+    input wire [ 9:0] ijtag_busy,
     input wire        bridge_tck_req,
     input wire        bridge_tck_write,
     input wire [15:0] bridge_tck_addr,
@@ -151,11 +151,11 @@ module bdf_tap_checker (
   ijtag_request_taken_in_update :
   assert property (@(posedge tck) disable iff (!trst_n) (ijtag_busy & ~$past(
       ijtag_busy
-  )) != 9'd0 |-> tck_reset_seen || tap_state == TAP_UPDATE_DR);
+  )) != 10'd0 |-> tck_reset_seen || tap_state == TAP_UPDATE_DR);
 
   tck_request_leaving_update :
   assert property (@(posedge tck) disable iff (!trst_n)
-      tap_state == TAP_UPDATE_DR && ijtag_busy != 9'd0 && !bridge_tck_req &&
+      tap_state == TAP_UPDATE_DR && ijtag_busy != 10'd0 && !bridge_tck_req &&
           !bridge_tck_ack_sync |=> tck_reset_seen || bridge_tck_req);
 
   // Bridge request on the TCK side, held through a TAP reset
