@@ -281,7 +281,7 @@ bind bdf_regfile bdf_lock_checker u_lock_checker (
     .locked(locked),
     .abort_accept(abort_accept),
     .table_write(register_write && (session_mapped || in_seed || in_mask || tp_ctrl_mapped ||
-        tp_obs_mapped || in_mem || in_stream)),
+        tp_obs_mapped || in_mem || in_stream || in_throttle)),
     .golden_write(golden_start && req_write),
     .run_cfg_q(run_cfg_q),
     .irq_en_q(irq_en_q),
