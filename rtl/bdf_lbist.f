@@ -11,6 +11,7 @@ rtl/bdf_regfile_results.v
 rtl/bdf_regfile_golden.v
 rtl/bdf_regfile_mem.v
 rtl/bdf_regfile_stream.v
+rtl/bdf_regfile_throttle.v
 rtl/bdf_seq.v
 rtl/bdf_seq_check.v
 rtl/bdf_seq_session.v
@@ -36,4 +37,5 @@ rtl/bdf_async_fifo.v
 rtl/bdf_ssn_node.v
 rtl/bdf_ssn_link.v
 rtl/bdf_ssn.v
+rtl/bdf_throttle.v
 rtl/bdf_lbist_top.v
