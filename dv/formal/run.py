@@ -49,6 +49,7 @@ PROOFS = [
     Proof("regfile_answer", "answer.sby", "", 300),
     Proof("mbist_bus", "mbist_bus.sby", "", 60),
     Proof("bira", "bira.sby", "", 120),
+    Proof("thr_counters", "throttle.sby", "", 120),
 ]
 
 
