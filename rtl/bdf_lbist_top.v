@@ -24,7 +24,8 @@ module bdf_lbist_top #(
     parameter [1535:0] CHAIN_DOMAIN     = 1536'd0,
     parameter [ 767:0] TP_CTRL_DOMAIN   = 768'd0,
     parameter [ 767:0] TP_OBS_DOMAIN    = 768'd0,
-    parameter [ 103:0] DOMAIN_CHAIN_LEN = MAX_CHAIN_LEN * 104'h0000080040020010008004002001
+    // Eight 13-bit chain lengths, domain 0 lowest
+    parameter [ 103:0] DOMAIN_CHAIN_LEN = {8{MAX_CHAIN_LEN[12:0]}}
 ) (
     input wire clk,
     input wire rst_n,
