@@ -3,67 +3,44 @@
 module bdf_ssn_link #(
     parameter integer NUM_CHANNELS = 2
 ) (
-    clk,
-    rst_n,
-    rf_ssn_source,
-    rf_ssn_node_en,
-    seq_run_start,
-    rx_valid,
-    rx_data,
-    rx_count,
-    link_rx_take,
-    link_rx_empty_start,
-    tx_free,
-    link_tx_valid,
-    link_tx_data,
-    shift_rx_take,
-    shift_tx_push,
-    bypass_chan_out,
-    ssn_stream,
-    ssn_rx_ok,
-    ssn_tx_ok,
-    ssn_rx_word,
-    node_overrun,
-    node_in_step,
-    node_on,
-    ssn_overrun,
-    ssn_in_step,
-    ssn_node_on,
-    ssn_rx_count,
-    ssn_tx_count
+    input wire clk,
+    input wire rst_n,
+    input wire rf_ssn_source,
+    input wire rf_ssn_node_en,
+    input wire seq_run_start,
+
+    input  wire                    rx_valid,
+    input  wire [NUM_CHANNELS-1:0] rx_data,
+    input  wire [             5:0] rx_count,
+    output wire                    link_rx_take,
+    output wire                    link_rx_empty_start,
+
+    input  wire [             3:0] tx_free,
+    output wire                    link_tx_valid,
+    output wire [NUM_CHANNELS-1:0] link_tx_data,
+
+    input wire                    shift_rx_take,
+    input wire                    shift_tx_push,
+    input wire [NUM_CHANNELS-1:0] bypass_chan_out,
+
+    output wire                    ssn_stream,
+    output wire                    ssn_rx_ok,
+    output wire                    ssn_tx_ok,
+    output wire [NUM_CHANNELS-1:0] ssn_rx_word,
+
+    input wire node_overrun,
+    input wire node_in_step,
+    input wire node_on,
+
+    output wire        ssn_overrun,
+    output wire        ssn_in_step,
+    output wire        ssn_node_on,
+    output wire [23:0] ssn_rx_count,
+    output wire [23:0] ssn_tx_count
 );
 
   `include "bdf_defs.vh"
   `include "bdf_regmap.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire rf_ssn_source;
-  input wire rf_ssn_node_en;
-  input wire seq_run_start;
-  input wire rx_valid;
-  input wire [NUM_CHANNELS-1:0] rx_data;
-  input wire [SSN_RX_DEPTH_LOG2:0] rx_count;
-  output wire link_rx_take;
-  output wire link_rx_empty_start;
-  input wire [SSN_TX_DEPTH_LOG2:0] tx_free;
-  output wire link_tx_valid;
-  output wire [NUM_CHANNELS-1:0] link_tx_data;
-  input wire shift_rx_take;
-  input wire shift_tx_push;
-  input wire [NUM_CHANNELS-1:0] bypass_chan_out;
-  output wire ssn_stream;
-  output wire ssn_rx_ok;
-  output wire ssn_tx_ok;
-  output wire [NUM_CHANNELS-1:0] ssn_rx_word;
-  input wire node_overrun;
-  input wire node_in_step;
-  input wire node_on;
-  output wire ssn_overrun;
-  output wire ssn_in_step;
-  output wire ssn_node_on;
-  output wire [RM_STREAM_COUNT_WIDTH-1:0] ssn_rx_count;
-  output wire [RM_STREAM_COUNT_WIDTH-1:0] ssn_tx_count;
 
   localparam integer STATUS_BITS = 3;
 
