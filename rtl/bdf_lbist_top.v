@@ -439,6 +439,7 @@ module bdf_lbist_top #(
   wire                      thr_valid;
   wire                      thr_stale;
   wire [               1:0] thr_level;
+  wire [               1:0] thr_level_next;
   wire                      thr_crit_req;
   wire [               1:0] thr_max_level;
   wire                      thr_throttled;
@@ -723,19 +724,12 @@ module bdf_lbist_top #(
       .thr_valid(thr_valid),
       .thr_stale(thr_stale),
       .thr_level(thr_level),
+      .thr_level_next(thr_level_next),
       .thr_crit_req(thr_crit_req),
       .thr_max_level(thr_max_level),
       .thr_throttled(thr_throttled),
       .thr_added(thr_added)
   );
-
-  // Hold the throttle out of every run until the sequencer and shift controller take it
-  assign seq_throttle = 1'b0;
-  assign seq_thr_run = 1'b0;
-  assign seq_evt_thermal = 1'b0;
-  assign shift_thr_wait = 1'b0;
-  wire unused_throttle = ^{seq_throttle, rf_thr_gap_1, rf_thr_gap_2, thr_level, thr_critical,
-      thr_stale, thr_crit_req};
 
   bdf_seq #(
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
@@ -796,6 +790,11 @@ module bdf_lbist_top #(
       .rf_ssn_packet_m1(rf_ssn_packet_m1),
       .rf_ssn_offset(rf_ssn_offset),
       .ssn_overrun(ssn_overrun),
+      .rf_thr_enable(rf_thr_enable),
+      .thr_critical(thr_critical),
+      .thr_stale(thr_stale),
+      .thr_valid(thr_valid),
+      .thr_crit_req(thr_crit_req),
       .shift_cut(shift_cut),
       .shift_load_start(shift_load_start),
       .shift_raw_end(shift_raw_end),
@@ -825,6 +824,7 @@ module bdf_lbist_top #(
       .seq_cfg_code(seq_cfg_code),
       .seq_cfg_session(seq_cfg_session),
       .seq_evt_hs_timeout(seq_evt_hs_timeout),
+      .seq_evt_thermal(seq_evt_thermal),
       .seq_abort_source(seq_abort_source),
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
@@ -862,6 +862,8 @@ module bdf_lbist_top #(
       .seq_interval(seq_interval),
       .seq_golden_base(seq_golden_base),
       .seq_run_start(seq_run_start),
+      .seq_throttle(seq_throttle),
+      .seq_thr_run(seq_thr_run),
       .seq_abort(seq_abort),
       .seq_lead_extra(seq_lead_extra)
   );
@@ -927,6 +929,11 @@ module bdf_lbist_top #(
       .ssn_stream(ssn_stream),
       .ssn_rx_ok(ssn_rx_ok),
       .ssn_tx_ok(ssn_tx_ok),
+      .seq_throttle(seq_throttle),
+      .thr_level_next(thr_level_next),
+      .rf_thr_gap_1(rf_thr_gap_1),
+      .rf_thr_gap_2(rf_thr_gap_2),
+      .shift_thr_wait(shift_thr_wait),
       .shift_rx_take(shift_rx_take),
       .shift_tx_push(shift_tx_push),
       .shift_cut(shift_cut)

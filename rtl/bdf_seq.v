@@ -42,6 +42,12 @@ module bdf_seq #(
     input wire [12:0] rf_ssn_offset,
     input wire        ssn_overrun,
 
+    input wire rf_thr_enable,
+    input wire thr_critical,
+    input wire thr_stale,
+    input wire thr_valid,
+    input wire thr_crit_req,
+
     input wire [           1:0] rf_sess_mode,
     input wire [           7:0] rf_sess_domains,
     input wire [           2:0] rf_sess_fill,
@@ -99,6 +105,7 @@ module bdf_seq #(
     output wire [7:0] seq_cfg_code,
     output wire [2:0] seq_cfg_session,
     output wire       seq_evt_hs_timeout,
+    output wire       seq_evt_thermal,
     output wire [2:0] seq_abort_source,
     output wire       seq_res_clear,
     output wire       seq_res_ran,
@@ -107,6 +114,8 @@ module bdf_seq #(
     output wire       seq_res_mem_repaired,
 
     output wire seq_run_start,
+    output wire seq_throttle,
+    output wire seq_thr_run,
     output wire seq_sess_start,
     output wire seq_mb_start,
     output wire seq_mb_abort,
@@ -227,6 +236,7 @@ module bdf_seq #(
   reg tap_started_q;
   reg stream_q;
   reg run_start_q;
+  reg throttle_q;
 
   // Hold the scope of the run and the domain outputs
   reg scope_q;
@@ -255,6 +265,7 @@ module bdf_seq #(
   reg evt_timeout_q;
   reg evt_cfg_error_q;
   reg evt_hs_timeout_q;
+  reg evt_thermal_q;
   reg [7:0] cfg_code_q;
   reg [2:0] cfg_session_q;
 
@@ -271,6 +282,7 @@ module bdf_seq #(
   wire [2:0] check_first_target;
   wire check_done;
   wire [7:0] check_code;
+  wire check_throttle;
 
   bdf_seq_check #(
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
@@ -304,6 +316,10 @@ module bdf_seq #(
       .rf_ssn_packet_m1(rf_ssn_packet_m1),
       .rf_ssn_offset(rf_ssn_offset),
       .ssn_overrun(ssn_overrun),
+      .rf_thr_enable(rf_thr_enable),
+      .thr_critical(thr_critical),
+      .thr_stale(thr_stale),
+      .thr_valid(thr_valid),
       .rf_sess_mode(rf_sess_mode),
       .rf_sess_domains(rf_sess_domains),
       .rf_sess_fill(rf_sess_fill),
@@ -330,7 +346,8 @@ module bdf_seq #(
       .check_first_rerun(check_first_rerun),
       .check_first_target(check_first_target),
       .check_done(check_done),
-      .check_code(check_code)
+      .check_code(check_code),
+      .check_throttle(check_throttle)
   );
 
   // Latch the session fields and count loads
@@ -466,8 +483,21 @@ module bdf_seq #(
   end
 
   wire abort_stream = stream_q && ssn_overrun && !overrun_q;
+
+  // Take the rising edge of the critical request as a thermal abort
+  reg  crit_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crit_req_q <= 1'b0;
+    end else begin
+      crit_req_q <= thr_crit_req;
+    end
+  end
+
+  wire abort_thermal = thr_crit_req && !crit_req_q;
   wire abort_request = abortable && !abort_pending_q &&
-      (rf_abort || abort_tap || timeout_fire || abort_stream);
+      (rf_abort || abort_tap || timeout_fire || abort_stream || abort_thermal);
 
   reg [2:0] abort_request_source;
 
@@ -478,10 +508,17 @@ module bdf_seq #(
       abort_request_source = RM_ABORT_SRC_TAP_RESET;
     end else if (timeout_fire) begin
       abort_request_source = RM_ABORT_SRC_TIMEOUT;
-    end else begin
+    end else if (abort_stream) begin
       abort_request_source = RM_ABORT_SRC_STREAM;
+    end else begin
+      abort_request_source = RM_ABORT_SRC_THERMAL;
     end
   end
+
+  // Report a timeout and a thermal abort each by its own sticky bit
+  wire source_timeout = (abort_source_q == RM_ABORT_SRC_TIMEOUT);
+  wire source_thermal = (abort_source_q == RM_ABORT_SRC_THERMAL);
+  wire source_aborted = !source_timeout && !source_thermal;
 
   // Count the cycles from START to the entry edge of a stream run
   always @(posedge clk or negedge rst_n) begin
@@ -598,6 +635,7 @@ module bdf_seq #(
       tap_started_q      <= 1'b0;
       stream_q           <= 1'b0;
       run_start_q        <= 1'b0;
+      throttle_q         <= 1'b0;
       scope_q            <= 1'b0;
       scope_domain_q     <= 3'd0;
       domain_run_q       <= ALL_DOMAINS;
@@ -612,6 +650,7 @@ module bdf_seq #(
       evt_aborted_q      <= 1'b0;
       evt_timeout_q      <= 1'b0;
       evt_cfg_error_q    <= 1'b0;
+      evt_thermal_q      <= 1'b0;
       cfg_code_q         <= CFG_OK;
       cfg_session_q      <= 3'd0;
     end else begin
@@ -628,6 +667,7 @@ module bdf_seq #(
       evt_aborted_q      <= 1'b0;
       evt_timeout_q      <= 1'b0;
       evt_cfg_error_q    <= 1'b0;
+      evt_thermal_q      <= 1'b0;
       run_start_q        <= 1'b0;
 
       // Keep the first abort and its source
@@ -669,8 +709,9 @@ module bdf_seq #(
             domain_run_q    <= ALL_DOMAINS;
             abort_pending_q <= 1'b0;
             evt_done_q      <= 1'b1;
-            evt_aborted_q   <= (abort_source_q != RM_ABORT_SRC_TIMEOUT);
-            evt_timeout_q   <= (abort_source_q == RM_ABORT_SRC_TIMEOUT);
+            evt_aborted_q   <= source_aborted;
+            evt_timeout_q   <= source_timeout;
+            evt_thermal_q   <= source_thermal;
           end else if (check_done && (check_code != CFG_OK)) begin
             state_q         <= SEQ_IDLE;
             check_passed_q  <= 1'b0;
@@ -687,6 +728,7 @@ module bdf_seq #(
             // A run of one domain isolates it before its gate closes
             state_q        <= SEQ_ENTER;
             step_q         <= scope_q ? ENTER_ISOLATE : ENTER_CLOSE;
+            throttle_q     <= check_throttle;
             check_passed_q <= 1'b0;
             gates_open_q   <= scope_q;
             res_clear_q    <= 1'b1;
@@ -815,9 +857,11 @@ module bdf_seq #(
             scope_domain_q  <= 3'd0;
             domain_run_q    <= ALL_DOMAINS;
             abort_pending_q <= 1'b0;
+            throttle_q      <= 1'b0;
             evt_done_q      <= 1'b1;
-            evt_aborted_q   <= abort_pending_q && (abort_source_q != RM_ABORT_SRC_TIMEOUT);
-            evt_timeout_q   <= abort_pending_q && (abort_source_q == RM_ABORT_SRC_TIMEOUT);
+            evt_aborted_q   <= abort_pending_q && source_aborted;
+            evt_timeout_q   <= abort_pending_q && source_timeout;
+            evt_thermal_q   <= abort_pending_q && source_thermal;
           end else begin
             state_q   <= SEQ_EXIT_WAIT;
             rst_req_q <= 1'b0;
@@ -847,6 +891,8 @@ module bdf_seq #(
   assign seq_abort = abort_pending_q;
   assign seq_lead_extra = lead_extra_q;
   assign seq_run_start = run_start_q;
+  assign seq_throttle = throttle_q;
+  assign seq_thr_run = throttle_q;
   assign seq_load_last = load_last;
   assign seq_sess_sel = check_run ? check_sess_sel : sess_sel_q;
 
@@ -878,6 +924,7 @@ module bdf_seq #(
   assign seq_evt_timeout = evt_timeout_q;
   assign seq_evt_cfg_error = evt_cfg_error_q;
   assign seq_evt_hs_timeout = evt_hs_timeout_q;
+  assign seq_evt_thermal = evt_thermal_q;
   assign seq_cfg_code = cfg_code_q;
   assign seq_cfg_session = cfg_session_q;
 

@@ -37,6 +37,11 @@ module bdf_seq_check #(
     input wire [12:0] rf_ssn_offset,
     input wire        ssn_overrun,
 
+    input wire rf_thr_enable,
+    input wire thr_critical,
+    input wire thr_stale,
+    input wire thr_valid,
+
     input wire [  1:0] rf_sess_mode,
     input wire [  7:0] rf_sess_domains,
     input wire [  2:0] rf_sess_fill,
@@ -65,7 +70,8 @@ module bdf_seq_check #(
     output wire       check_first_rerun,
     output wire [2:0] check_first_target,
     output wire       check_done,
-    output reg  [7:0] check_code
+    output reg  [7:0] check_code,
+    output wire       check_throttle
 );
 
   `include "bdf_defs.vh"
@@ -235,6 +241,10 @@ module bdf_seq_check #(
       global_code = CFG_ERR_STREAM_OVERRUN;
     end else if (check_stream && field_over) begin
       global_code = CFG_ERR_STREAM_FIELD;
+    end else if (rf_thr_enable && thr_critical) begin
+      global_code = CFG_ERR_THR_CRITICAL;
+    end else if (rf_thr_enable && (thr_stale || !thr_valid)) begin
+      global_code = CFG_ERR_THR_STALE;
     end else begin
       global_code = CFG_OK;
     end
@@ -579,56 +589,91 @@ module bdf_seq_check #(
       (target_interval_q != 16'd0) :
       (interval_product_q >= {{RM_DIAG_INTERVAL_WIDTH{1'b0}}, patterns_s1}));
 
-  // Report the first failing check in table order
+  // Note the session kinds of the run for the throttle
+  reg thr_excluded_q;
+  reg thr_bist_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_excluded_q <= 1'b0;
+      thr_bist_q     <= 1'b0;
+    end else if (check_run && (check_step_q == STEP_SELECT) && (check_sess_q == 3'd0)) begin
+      thr_excluded_q <= 1'b0;
+      thr_bist_q     <= 1'b0;
+    end else if (check_fields && !target_pass_q) begin
+      thr_excluded_q <= thr_excluded_q || (rf_sess_mode == MODE_TOPUP) ||
+          (rf_sess_mode == MODE_RERUN);
+      thr_bist_q <= thr_bist_q || (rf_sess_mode == MODE_BIST);
+    end
+  end
+
+  assign check_throttle = rf_thr_enable && !thr_excluded_q;
+
+  // A held run that nothing else ends needs the timeout
+  wire thr_timeout_bad = check_last_sess && check_throttle && thr_bist_q && (rf_timeout == 24'd0);
+
+  // Report the first failing check in table order, the run's own check last
+  reg [7:0] session_code;
+
   always @* begin
-    if (global_code_s1 != CFG_OK) begin
-      check_code = global_code_s1;
-    end else if (scope_mode_bad_s1) begin
-      check_code = CFG_ERR_SCOPE_MODE;
-    end else if (scope_set_bad_s1) begin
-      check_code = CFG_ERR_SCOPE_SET;
-    end else if (scope_points_bad_s2) begin
-      check_code = CFG_ERR_SCOPE_TEST_POINT;
-    end else if (memory_s1) begin
-      if (mem_mode_bad_s1) begin
-        check_code = CFG_ERR_MEM_MODE;
-      end else if (mem_set_bad_s1) begin
-        check_code = CFG_ERR_MEM_SET;
-      end else if (algorithm_bad_s1) begin
-        check_code = CFG_ERR_ALGORITHM;
-      end else if (backgrounds_bad_s1) begin
-        check_code = CFG_ERR_BACKGROUNDS;
-      end else begin
-        check_code = CFG_OK;
-      end
-    end else if (target_bad_s1) begin
-      check_code = CFG_ERR_TARGET;
-    end else if (patterns_zero_s1) begin
-      check_code = CFG_ERR_PATTERNS;
-    end else if (domains_bad_s1) begin
-      check_code = CFG_ERR_DOMAINS;
-    end else if (pulses_bad_s1) begin
-      check_code = CFG_ERR_PULSES;
-    end else if (seeds_bad_s3) begin
-      check_code = CFG_ERR_SEEDS;
-    end else if (goldens_bad_s3) begin
-      check_code = CFG_ERR_GOLDENS;
-    end else if (fill_bad_s1) begin
-      check_code = CFG_ERR_FILL;
-    end else if (init_bad_s1) begin
-      check_code = CFG_ERR_INIT;
-    end else if (xslice_bad_s1) begin
-      check_code = CFG_ERR_XSLICE;
-    end else if (interval_bad) begin
-      check_code = CFG_ERR_INTERVAL;
-    end else if (check_stream && topup_s1 && rx_off_s1) begin
-      check_code = CFG_ERR_STREAM_RX_OFF;
-    end else if (check_stream && rerun_s1 && tx_off_s1) begin
-      check_code = CFG_ERR_STREAM_TX_OFF;
-    end else if (check_stream && topup_s1 && bandwidth_bad) begin
-      check_code = CFG_ERR_STREAM_BANDWIDTH;
+    if (session_code != CFG_OK) begin
+      check_code = session_code;
+    end else if (thr_timeout_bad) begin
+      check_code = CFG_ERR_THR_TIMEOUT;
     end else begin
       check_code = CFG_OK;
+    end
+  end
+
+  always @* begin
+    if (global_code_s1 != CFG_OK) begin
+      session_code = global_code_s1;
+    end else if (scope_mode_bad_s1) begin
+      session_code = CFG_ERR_SCOPE_MODE;
+    end else if (scope_set_bad_s1) begin
+      session_code = CFG_ERR_SCOPE_SET;
+    end else if (scope_points_bad_s2) begin
+      session_code = CFG_ERR_SCOPE_TEST_POINT;
+    end else if (memory_s1) begin
+      if (mem_mode_bad_s1) begin
+        session_code = CFG_ERR_MEM_MODE;
+      end else if (mem_set_bad_s1) begin
+        session_code = CFG_ERR_MEM_SET;
+      end else if (algorithm_bad_s1) begin
+        session_code = CFG_ERR_ALGORITHM;
+      end else if (backgrounds_bad_s1) begin
+        session_code = CFG_ERR_BACKGROUNDS;
+      end else begin
+        session_code = CFG_OK;
+      end
+    end else if (target_bad_s1) begin
+      session_code = CFG_ERR_TARGET;
+    end else if (patterns_zero_s1) begin
+      session_code = CFG_ERR_PATTERNS;
+    end else if (domains_bad_s1) begin
+      session_code = CFG_ERR_DOMAINS;
+    end else if (pulses_bad_s1) begin
+      session_code = CFG_ERR_PULSES;
+    end else if (seeds_bad_s3) begin
+      session_code = CFG_ERR_SEEDS;
+    end else if (goldens_bad_s3) begin
+      session_code = CFG_ERR_GOLDENS;
+    end else if (fill_bad_s1) begin
+      session_code = CFG_ERR_FILL;
+    end else if (init_bad_s1) begin
+      session_code = CFG_ERR_INIT;
+    end else if (xslice_bad_s1) begin
+      session_code = CFG_ERR_XSLICE;
+    end else if (interval_bad) begin
+      session_code = CFG_ERR_INTERVAL;
+    end else if (check_stream && topup_s1 && rx_off_s1) begin
+      session_code = CFG_ERR_STREAM_RX_OFF;
+    end else if (check_stream && rerun_s1 && tx_off_s1) begin
+      session_code = CFG_ERR_STREAM_TX_OFF;
+    end else if (check_stream && topup_s1 && bandwidth_bad) begin
+      session_code = CFG_ERR_STREAM_BANDWIDTH;
+    end else begin
+      session_code = CFG_OK;
     end
   end
 

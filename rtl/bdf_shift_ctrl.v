@@ -30,6 +30,10 @@ module bdf_shift_ctrl #(
     input  wire                                                         ssn_stream,
     input  wire                                                         ssn_rx_ok,
     input  wire                                                         ssn_tx_ok,
+    input  wire                                                         seq_throttle,
+    input  wire [                                                  1:0] thr_level_next,
+    input  wire [                                                  7:0] rf_thr_gap_1,
+    input  wire [                                                  7:0] rf_thr_gap_2,
     output wire [                                      NUM_DOMAINS-1:0] cut_se,
     output reg                                                          chan_strobe,
     output reg                                                          shift_rx_take,
@@ -50,7 +54,8 @@ module bdf_shift_ctrl #(
     output reg                                                          shift_topup_inject,
     output reg                                                          shift_raw_slice,
     output reg                                                          shift_raw_first,
-    output reg                                                          shift_raw_end
+    output reg                                                          shift_raw_end,
+    output reg                                                          shift_thr_wait
 );
 
   `include "bdf_defs.vh"
@@ -111,6 +116,11 @@ module bdf_shift_ctrl #(
   reg [GAP_BITS-1:0] shift_tail_end_q;
   reg shift_topup_q;
   reg shift_rerun_q;
+  reg shift_thr_on_q;
+  reg shift_gap_1_on_q;
+  reg shift_gap_2_on_q;
+  reg [GAP_BITS-1:0] shift_gap_1_rest_q;
+  reg [GAP_BITS-1:0] shift_gap_2_rest_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +141,11 @@ module bdf_shift_ctrl #(
       shift_tail_end_q      <= {GAP_BITS{1'b0}};
       shift_topup_q         <= 1'b0;
       shift_rerun_q         <= 1'b0;
+      shift_thr_on_q        <= 1'b0;
+      shift_gap_1_on_q      <= 1'b0;
+      shift_gap_2_on_q      <= 1'b0;
+      shift_gap_1_rest_q    <= {GAP_BITS{1'b0}};
+      shift_gap_2_rest_q    <= {GAP_BITS{1'b0}};
     end else begin
       shift_div_last_q      <= shift_div[2:0] - 3'd1;
       shift_early_phase_q   <= shift_div[2:0] - 3'd2;
@@ -149,6 +164,11 @@ module bdf_shift_ctrl #(
       shift_tail_end_q      <= shift_w0_at + TAIL_LENGTH;
       shift_topup_q         <= (seq_mode == MODE_TOPUP);
       shift_rerun_q         <= (seq_mode == MODE_RERUN);
+      shift_thr_on_q        <= seq_throttle && (seq_mode == MODE_BIST);
+      shift_gap_1_on_q      <= (rf_thr_gap_1 != 8'd0);
+      shift_gap_2_on_q      <= (rf_thr_gap_2 != 8'd0);
+      shift_gap_1_rest_q    <= rf_thr_gap_1 - 8'd1;
+      shift_gap_2_rest_q    <= rf_thr_gap_2 - 8'd1;
     end
   end
 
@@ -229,11 +249,33 @@ module bdf_shift_ctrl #(
   wire shift_raw_done = shift_unload_phase && (shift_raw_count_q == RAW_LAST);
   wire shift_period_end = shift_phase_q == shift_div_last_q;
 
+  // Throttle the slice edges of a BIST load
+  //
+  // A period waits at its slice decision, in the load or, for the last period of a load, at
+  // the window or tail cycle where that decision would stand. A hold depends on the level in
+  // the cycle after the decision, so it reads the throttle's next level. The gap comes from
+  // the level in the cycle that begins at the pulse, taken one cycle ahead in the same way,
+  // because at DIV = 2 the first decision falls in the cycle before that pulse.
+  reg shift_pulse_late_q;
+  reg [1:0] shift_thr_level_q;
+  reg [GAP_BITS-1:0] shift_thr_count_q;
+
+  wire shift_last_point = shift_after_load && (shift_gap_q == {5'd0, shift_div_last_q});
+  wire shift_thr_point = shift_thr_on_q && (shift_slice_phase || shift_last_point);
+  wire [1:0] shift_thr_level = shift_pulse_late_q ? thr_level_next : shift_thr_level_q;
+  wire shift_gap_first = ((shift_thr_level == 2'd1) && shift_gap_1_on_q) ||
+      ((shift_thr_level == 2'd2) && shift_gap_2_on_q);
+  wire shift_gap_hold = shift_thr_wait ? (shift_thr_count_q != 8'd0) : shift_gap_first;
+  wire shift_thr_hold = shift_thr_point && (shift_gap_hold || (thr_level_next == THR_LEVEL_HOLD));
+
+  // Stop at once in a wait cycle, as in a stream wait
+  wire shift_thr_stop = seq_abort && shift_thr_wait;
+
   // Hold a load or a raw unload before its slice edge while the stream is short
   wire shift_load_wait = shift_slice_phase && shift_rx_short;
   wire shift_raw_wait = shift_unload_phase && !shift_raw_done && shift_tx_short;
   wire shift_period_wait = shift_load_wait || shift_raw_wait;
-  wire shift_slice_go = shift_slice_phase && !shift_load_wait;
+  wire shift_slice_go = shift_slice_phase && !shift_load_wait && !shift_thr_hold && !shift_thr_stop;
   wire shift_unload_go = shift_unload_phase && !shift_raw_wait;
   wire shift_load_end = shift_slice_go && (shift_slice_index == shift_load_last_q);
 
@@ -263,8 +305,8 @@ module bdf_shift_ctrl #(
       (shift_raw_done && !seq_load_last)) && seq_stop;
 
   // Stop at once in a stream wait that no capture pulse follows
-  wire shift_stop_wait = seq_abort && (shift_period_wait ||
-      (shift_slice0_wait && shift_rerun_window) || (shift_init_wait && shift_init_late));
+  wire shift_stop_wait = shift_thr_stop || (seq_abort && (shift_period_wait ||
+      (shift_slice0_wait && shift_rerun_window) || (shift_init_wait && shift_init_late)));
   wire shift_stop_now = shift_stop_gap || shift_stop_wait;
 
   always @* begin
@@ -285,6 +327,8 @@ module bdf_shift_ctrl #(
           shift_gap_next = shift_gap_q;
         end else if (shift_stop_now) begin
           shift_state_next = SHIFT_IDLE;
+        end else if (shift_thr_hold) begin
+          shift_gap_next = shift_gap_q;
         end else if (shift_stop_load) begin
           shift_state_next = SHIFT_TAIL;
         end else if (shift_slice0_ready) begin
@@ -311,7 +355,7 @@ module bdf_shift_ctrl #(
 
       SHIFT_LOAD: begin
         shift_gap_next = {GAP_BITS{1'b0}};
-        if (!shift_load_wait) begin
+        if (!shift_load_wait && !shift_thr_hold) begin
           shift_phase_next = shift_period_end ? 3'd0 : shift_phase_q + 3'd1;
         end
         if (shift_stop_now) begin
@@ -322,7 +366,11 @@ module bdf_shift_ctrl #(
       end
 
       SHIFT_TAIL: begin
-        if (shift_gap_q == shift_tail_end_q) begin
+        if (shift_stop_now) begin
+          shift_state_next = SHIFT_IDLE;
+        end else if (shift_thr_hold) begin
+          shift_gap_next = shift_gap_q;
+        end else if (shift_gap_q == shift_tail_end_q) begin
           shift_state_next = SHIFT_IDLE;
         end
       end
@@ -396,7 +444,7 @@ module bdf_shift_ctrl #(
   // At DIV = 2 the pulse of the period after the unload falls on its decision cycle
   wire shift_unload_stops = shift_raw_done && (seq_stop || seq_load_last);
   wire shift_shifting = (shift_in_load || (shift_in_unload && !shift_unload_stops)) &&
-      !shift_period_wait && !shift_stop_now;
+      !shift_period_wait && !shift_thr_hold && !shift_stop_now;
 
   wire shift_early_next = (shift_shifting && (shift_phase_q == shift_early_phase_q)) ||
       (shift_after_load && shift_early_last_en_q && (shift_gap_q == shift_early_last_q)) ||
@@ -468,6 +516,37 @@ module bdf_shift_ctrl #(
       end else if (shift_slice_go) begin
         shift_slice_index <= shift_slice_index + 1'b1;
       end
+    end
+  end
+
+  // Count the gap of a throttled period and mark its wait cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_pulse_late_q <= 1'b0;
+      shift_thr_level_q  <= 2'd0;
+      shift_thr_count_q  <= {GAP_BITS{1'b0}};
+      shift_thr_wait     <= 1'b0;
+    end else begin
+      shift_pulse_late_q <= shift_pulse_early;
+      if (shift_pulse_late_q) begin
+        shift_thr_level_q <= thr_level_next;
+      end
+
+      if (!shift_thr_point) begin
+        shift_thr_count_q <= {GAP_BITS{1'b0}};
+      end else if (!shift_thr_wait) begin
+        if (!shift_gap_first) begin
+          shift_thr_count_q <= {GAP_BITS{1'b0}};
+        end else if (shift_thr_level == 2'd1) begin
+          shift_thr_count_q <= shift_gap_1_rest_q;
+        end else begin
+          shift_thr_count_q <= shift_gap_2_rest_q;
+        end
+      end else if (shift_thr_count_q != 8'd0) begin
+        shift_thr_count_q <= shift_thr_count_q - 8'd1;
+      end
+
+      shift_thr_wait <= shift_thr_hold && !shift_stop_now;
     end
   end
 

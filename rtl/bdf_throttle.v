@@ -32,6 +32,7 @@ module bdf_throttle #(
     output wire                  thr_valid,
     output wire                  thr_stale,
     output wire [           1:0] thr_level,
+    output wire [           1:0] thr_level_next,
     output wire                  thr_crit_req,
     output wire [           1:0] thr_max_level,
     output wire                  thr_throttled,
@@ -179,18 +180,25 @@ module bdf_throttle #(
       thr_flags_q[1] ? 2'd2 : thr_flags_q[0] ? 2'd1 : 2'd0;
   wire thr_hold_all = thr_critical_q || thr_stale_q;
 
+  // The shift controller decides a period's wait from this level one cycle ahead
+  reg [THR_LEVEL_WIDTH-1:0] thr_level_d;
+
+  always @(*) begin
+    if (thr_hold_all) begin
+      thr_level_d = THR_LEVEL_HOLD;
+    end else if (thr_supply_level_q > thr_temp_level) begin
+      thr_level_d = thr_supply_level_q;
+    end else begin
+      thr_level_d = thr_temp_level;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       thr_level_q    <= THR_LEVEL_HOLD;
       thr_crit_req_q <= 1'b0;
     end else begin
-      if (thr_hold_all) begin
-        thr_level_q <= THR_LEVEL_HOLD;
-      end else if (thr_supply_level_q > thr_temp_level) begin
-        thr_level_q <= thr_supply_level_q;
-      end else begin
-        thr_level_q <= thr_temp_level;
-      end
+      thr_level_q    <= thr_level_d;
       thr_crit_req_q <= rf_thr_enable && thr_hold_all;
     end
   end
@@ -218,17 +226,18 @@ module bdf_throttle #(
     end
   end
 
-  assign thr_code      = thr_code_q;
-  assign thr_flags     = thr_flags_q;
-  assign thr_critical  = thr_critical_q;
-  assign thr_warn      = thr_warn_sync;
-  assign thr_supply_on = thr_supply_on_q;
-  assign thr_valid     = thr_valid_q;
-  assign thr_stale     = thr_stale_q;
-  assign thr_level     = thr_level_q;
-  assign thr_crit_req  = thr_crit_req_q;
-  assign thr_max_level = thr_max_level_q;
-  assign thr_throttled = thr_throttled_q;
-  assign thr_added     = thr_added_q;
+  assign thr_code       = thr_code_q;
+  assign thr_flags      = thr_flags_q;
+  assign thr_critical   = thr_critical_q;
+  assign thr_warn       = thr_warn_sync;
+  assign thr_supply_on  = thr_supply_on_q;
+  assign thr_valid      = thr_valid_q;
+  assign thr_stale      = thr_stale_q;
+  assign thr_level      = thr_level_q;
+  assign thr_level_next = thr_level_d;
+  assign thr_crit_req   = thr_crit_req_q;
+  assign thr_max_level  = thr_max_level_q;
+  assign thr_throttled  = thr_throttled_q;
+  assign thr_added      = thr_added_q;
 
 endmodule

@@ -34,6 +34,7 @@ module bdf_throttle_formal #(
   logic                  thr_valid;
   logic                  thr_stale;
   logic [           1:0] thr_level;
+  logic [           1:0] thr_level_next;
   logic                  thr_crit_req;
   logic [           1:0] thr_max_level;
   logic                  thr_throttled;
@@ -54,19 +55,21 @@ module bdf_throttle_formal #(
   logic        wait_q;
   logic        thr_run_q;
   logic [ 1:0] level_q;
+  logic [ 1:0] level_next_q;
   logic [ 1:0] max_level_q;
   logic        throttled_q;
   logic [31:0] added_q;
 
   always_ff @(posedge clk) begin
-    started_q   <= rst_n;
-    run_start_q <= seq_run_start;
-    wait_q      <= shift_thr_wait;
-    thr_run_q   <= seq_thr_run;
-    level_q     <= thr_level;
-    max_level_q <= thr_max_level;
-    throttled_q <= thr_throttled;
-    added_q     <= thr_added;
+    started_q    <= rst_n;
+    run_start_q  <= seq_run_start;
+    wait_q       <= shift_thr_wait;
+    thr_run_q    <= seq_thr_run;
+    level_q      <= thr_level;
+    level_next_q <= thr_level_next;
+    max_level_q  <= thr_max_level;
+    throttled_q  <= thr_throttled;
+    added_q      <= thr_added;
   end
 
   always @(posedge clk) begin
@@ -87,6 +90,9 @@ module bdf_throttle_formal #(
         assert (thr_added == added_q);
         assert (thr_throttled == throttled_q);
       end
+
+      // The level in force is the level read ahead one cycle before
+      assert (thr_level == level_next_q);
 
       // The highest level takes the level of every cycle of a throttled run
       assert (thr_max_level == ((thr_run_q && level_q > max_level_q) ? level_q : max_level_q));

@@ -83,6 +83,7 @@ bind bdf_lbist_top bdf_occ_checker #(
     .ssn_stream(ssn_stream),
     .shift_load_wait(u_shift_ctrl.shift_load_wait),
     .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
+    .shift_thr_wait(shift_thr_wait),
     .mb_domains_run(mb_domains_run),
     .occ_enable(u_occ.occ_enable_q)
 );
@@ -133,7 +134,8 @@ bind bdf_lbist_top bdf_shift_checker #(
     .shift_cut(shift_cut),
     .shift_load_wait(u_shift_ctrl.shift_load_wait),
     .shift_init_wait(u_shift_ctrl.shift_init_wait),
-    .shift_raw_wait(u_shift_ctrl.shift_raw_wait)
+    .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
+    .shift_thr_wait(shift_thr_wait)
 );
 
 bind bdf_lbist_top bdf_misr_checker #(

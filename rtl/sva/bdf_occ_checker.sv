@@ -26,6 +26,7 @@ module bdf_occ_checker #(
     input wire                   ssn_stream,
     input wire                   shift_load_wait,
     input wire                   shift_raw_wait,
+    input wire                   shift_thr_wait,
     input wire [NUM_DOMAINS-1:0] mb_domains_run,
     input wire [NUM_DOMAINS-1:0] occ_enable
 );
@@ -90,7 +91,7 @@ module bdf_occ_checker #(
       end else if (shift_expected) begin
         shift_wait_q <= div - 4'd1;
         shift_left_q <= shift_left_q - 1'b1;
-      end else if (shift_wait_q != 4'd0 && !shift_stretch_q) begin
+      end else if (shift_wait_q != 4'd0 && !shift_stretch_q && !shift_thr_wait) begin
         shift_wait_q <= shift_wait_q - 4'd1;
       end
     end
@@ -103,6 +104,10 @@ module bdf_occ_checker #(
 
   shift_stretch_off_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) shift_stretch_q |-> !shift_expected);
+
+  // A throttle wait stretches a period in the same way
+  shift_thr_wait_off_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_thr_wait |-> !shift_expected);
 
   // Edges since W0 of the capture window, with the program kept from W0 on
   logic [5:0] capture_age_q;

@@ -47,7 +47,8 @@ module bdf_shift_checker #(
     input wire                   shift_cut,
     input wire                   shift_load_wait,
     input wire                   shift_init_wait,
-    input wire                   shift_raw_wait
+    input wire                   shift_raw_wait,
+    input wire                   shift_thr_wait
 );
 
   `include "bdf_defs.vh"
@@ -166,12 +167,15 @@ module bdf_shift_checker #(
         since_load_valid_q <= 1'b1;
       end else if (seq_sess_start || shift_done) begin
         since_load_valid_q <= 1'b0;
-      end else begin
+      end else if (!shift_thr_wait) begin
         since_load_q <= since_load_q + 32'd1;
       end
 
       slice_history_q <= {slice_history_q[1:0], shift_slice || shift_raw_slice};
-      early_history_q <= {early_history_q[7:0], shift_pulse_early};
+      // Leave out the wait cycles of a throttled period, which come before its slice edge
+      if (!shift_thr_wait) begin
+        early_history_q <= {early_history_q[7:0], shift_pulse_early};
+      end
       init_history_q  <= {init_history_q[0], shift_topup_clear || shift_topup_inject};
 
       // Age of the capture window, 0 in the cycle of the W0 strobe
@@ -280,7 +284,7 @@ module bdf_shift_checker #(
   slice_half_period_before_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) shift_pulse_early == slice_before_early);
 
-  // W0 follows the last shift pulse by one period
+  // W0 follows the last shift pulse by one period and its throttle waits
   w0_after_last_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_window_w0 || shift_tail_w0 |-> early_before_w0);
@@ -297,7 +301,7 @@ module bdf_shift_checker #(
       ((shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first) && ssn_stream |->
       since_w0_valid_q && since_w0_q >= 8'(seq_window) - 8'(half));
 
-  // Pattern period is L * DIV + WN, or longer by the stream waits
+  // Pattern period is L * DIV + WN, or longer by the stream waits, not counting throttle waits
   pattern_period :
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_load_start && since_load_valid_q && !ssn_stream |-> since_load_q == period);

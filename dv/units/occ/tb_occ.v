@@ -77,6 +77,11 @@ module tb_occ #(
       .ssn_stream         (1'b0),
       .ssn_rx_ok          (1'b0),
       .ssn_tx_ok          (1'b0),
+      .seq_throttle       (1'b0),
+      .thr_level_next     (2'd0),
+      .rf_thr_gap_1       (8'd0),
+      .rf_thr_gap_2       (8'd0),
+      .shift_thr_wait     (),
       .seq_sess_start     (seq_sess_start),
       .seq_stop           (seq_stop),
       .seq_load_last      (1'b0),
@@ -175,7 +180,8 @@ module tb_occ #(
       .shift_cut          (shift_cut),
       .shift_load_wait    (u_shift_ctrl.shift_load_wait),
       .shift_init_wait    (u_shift_ctrl.shift_init_wait),
-      .shift_raw_wait     (u_shift_ctrl.shift_raw_wait)
+      .shift_raw_wait     (u_shift_ctrl.shift_raw_wait),
+      .shift_thr_wait     (u_shift_ctrl.shift_thr_wait)
   );
 
   bdf_occ_checker #(
@@ -201,6 +207,7 @@ module tb_occ #(
       .ssn_stream      (1'b0),
       .shift_load_wait (u_shift_ctrl.shift_load_wait),
       .shift_raw_wait  (u_shift_ctrl.shift_raw_wait),
+      .shift_thr_wait  (u_shift_ctrl.shift_thr_wait),
       .mb_domains_run  ({NUM_DOMAINS{1'b0}}),
       .occ_enable      (u_occ.occ_enable_q)
   );

@@ -155,6 +155,11 @@ module bdf_tb_seq_stream #(
       .rf_ssn_packet_m1(rf_ssn_packet_m1),
       .rf_ssn_offset(rf_ssn_offset),
       .ssn_overrun(ssn_overrun),
+      .rf_thr_enable(1'b0),
+      .thr_critical(1'b0),
+      .thr_stale(1'b0),
+      .thr_valid(1'b1),
+      .thr_crit_req(1'b0),
       .rf_sess_mode(rf_sess_mode),
       .rf_sess_domains(rf_sess_domains),
       .rf_sess_fill(3'd0),
@@ -206,6 +211,7 @@ module bdf_tb_seq_stream #(
       .seq_cfg_code(),
       .seq_cfg_session(),
       .seq_evt_hs_timeout(),
+      .seq_evt_thermal(),
       .seq_abort_source(),
       .seq_res_clear(),
       .seq_res_ran(),
@@ -213,6 +219,8 @@ module bdf_tb_seq_stream #(
       .seq_res_mem_fail(),
       .seq_res_mem_repaired(),
       .seq_run_start(),
+      .seq_throttle(),
+      .seq_thr_run(),
       .seq_sess_start(seq_sess_start),
       .seq_mb_start(seq_mb_start),
       .seq_mb_abort(),
@@ -301,6 +309,11 @@ module bdf_tb_seq_stream #(
       .ssn_stream(rf_ssn_source),
       .ssn_rx_ok(ssn_rx_ok),
       .ssn_tx_ok(ssn_tx_ok),
+      .seq_throttle(1'b0),
+      .thr_level_next(2'd0),
+      .rf_thr_gap_1(8'd0),
+      .rf_thr_gap_2(8'd0),
+      .shift_thr_wait(),
       .cut_se(cut_se),
       .chan_strobe(chan_strobe),
       .shift_rx_take(shift_rx_take),
@@ -387,7 +400,8 @@ module bdf_tb_seq_stream #(
       .shift_cut(shift_cut),
       .shift_load_wait(u_shift_ctrl.shift_load_wait),
       .shift_init_wait(u_shift_ctrl.shift_init_wait),
-      .shift_raw_wait(u_shift_ctrl.shift_raw_wait)
+      .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
+      .shift_thr_wait(u_shift_ctrl.shift_thr_wait)
   );
 
   bdf_occ_checker #(
@@ -414,6 +428,7 @@ module bdf_tb_seq_stream #(
       .ssn_stream(rf_ssn_source),
       .shift_load_wait(u_shift_ctrl.shift_load_wait),
       .shift_raw_wait(u_shift_ctrl.shift_raw_wait),
+      .shift_thr_wait(u_shift_ctrl.shift_thr_wait),
       .mb_domains_run({NUM_DOMAINS{memory_active}}),
       .occ_enable(u_occ.occ_enable_q)
   );

@@ -676,8 +676,12 @@ class SeqBench:
                      "tap_reset_level", "rst_ack", "shift_load_start", "shift_raw_end",
                      "shift_done", "shift_cut", "mb_done", "mb_res_fail", "mb_res_repaired",
                      "rf_ssn_source", "rf_ssn_node_en", "rf_ssn_rx_en", "rf_ssn_tx_en",
-                     "rf_ssn_packet_m1", "rf_ssn_offset", "ssn_overrun"]:
+                     "rf_ssn_packet_m1", "rf_ssn_offset", "ssn_overrun", "rf_thr_enable",
+                     "thr_critical", "thr_stale", "thr_crit_req"]:
             self.write(name, 0)
+
+        # Keep throttling off, with a valid code, as in every run of this bench
+        self.write("thr_valid", 1)
         self.drive_globals()
         self.drive_session_fields(0)
         await Timer(CLOCK_NS, unit="ns")
