@@ -3,6 +3,7 @@ rtl/sva/bdf_apb_checker.sv
 rtl/sva/bdf_seq_checker.sv
 rtl/sva/bdf_occ_checker.sv
 rtl/sva/bdf_shift_checker.sv
+rtl/sva/bdf_thr_checker.sv
 rtl/sva/bdf_misr_checker.sv
 rtl/sva/bdf_scan_in_checker.sv
 rtl/sva/bdf_bypass_checker.sv

@@ -88,6 +88,31 @@ bind bdf_lbist_top bdf_occ_checker #(
     .occ_enable(u_occ.occ_enable_q)
 );
 
+bind bdf_lbist_top bdf_thr_checker #(
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_thr_checker (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .seq_throttle(seq_throttle),
+    .seq_mode(seq_mode),
+    .seq_state(seq_state),
+    .seq_abort(seq_abort),
+    .seq_abort_source(seq_abort_source),
+    .seq_evt_cfg_error(seq_evt_cfg_error),
+    .seq_cfg_code(seq_cfg_code),
+    .seq_domain_test(seq_domain_test),
+    .thr_level(thr_level),
+    .shift_pulse_early(shift_pulse_early),
+    .shift_slice(shift_slice),
+    .shift_slice_first(shift_slice_first),
+    .shift_capture_valid(shift_capture_valid),
+    .shift_thr_wait(shift_thr_wait),
+    .shift_state(u_shift_ctrl.shift_state_q),
+    .shift_last_point(u_shift_ctrl.shift_last_point),
+    .cut_se(cut_se),
+    .occ_enable(u_occ.occ_enable_q)
+);
+
 bind bdf_lbist_top bdf_shift_checker #(
     .NUM_DOMAINS  (NUM_DOMAINS),
     .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
