@@ -119,12 +119,18 @@ coverage:
 	$(PYTHON) dv/cover/report.py
 
 # OpenROAD flow synthesis and timing of one build, outside ci
+# SYNTH_PARAMS replaces top parameters of the build (NAME=VALUE with integer values). The
+# run gets a folder named after them, because the flow does not synthesize again when
+# only the parameters change.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= large
-SYNTH_DIR = $(abspath $(BUILD_DIR))/syn/$(SYNTH_BUILD)
+SYNTH_PARAMS ?=
+SYNTH_NAME = $(SYNTH_BUILD)$(subst =,,$(subst $() ,,$(patsubst %,-%,$(SYNTH_PARAMS))))
+SYNTH_DIR = $(abspath $(BUILD_DIR))/syn/$(SYNTH_NAME)
 SYNTH_MACROS = $(if $(filter small,$(SYNTH_BUILD)),0,1)
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) BDF_BUILD=$(SYNTH_BUILD)
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) BDF_BUILD=$(SYNTH_BUILD) \
+	BDF_SET_PARAMS='$(SYNTH_PARAMS)'
 
 synth:
 	@echo "synth: $(SYNTH_BUILD) build, flow synthesis in $(SYNTH_DIR)"

@@ -30,7 +30,12 @@ export VERILOG_INCLUDE_DIRS = $(BDF_ROOT)/rtl/include
 # floorplan removes.
 BDF_REDUCED := NUM_CHAINS=16 NUM_SESSIONS=1 NUM_SEEDS=1 NUM_TP_CTRL=2 NUM_TP_OBS=2 NUM_MEMS=2
 BDF_LIST := $(BDF_ROOT)/rtl/bdf_lbist_$(if $(filter reduced,$(BDF_BUILD)),large,$(BDF_BUILD)).f
-BDF_OVERRIDES := $(if $(filter reduced,$(BDF_BUILD)),$(BDF_REDUCED))
+# BDF_SET_PARAMS replaces more of them, NAME=VALUE each, after the reduced sizes
+BDF_OVERRIDES := $(if $(filter reduced,$(BDF_BUILD)),$(BDF_REDUCED)) $(BDF_SET_PARAMS)
+BDF_BAD_OVERRIDES := $(strip $(foreach p,$(BDF_OVERRIDES),$(if $(findstring =,$(p)),,$(p))))
+ifneq ($(BDF_BAD_OVERRIDES),)
+  $(error parameter overrides must be NAME=VALUE, not '$(BDF_BAD_OVERRIDES)')
+endif
 # The file list escapes the quote of a sized literal for slang, so drop the backslash
 BDF_PARAMS := $(shell sed -n $(foreach p,$(BDF_OVERRIDES),-e 's/^-G$(firstword $(subst =, ,$(p)))=.*$$/-G$(p)/') \
   -e 's/\\//g' -e 's/^-G\([A-Za-z_0-9]*\)=\(.*\)$$/\1 \2/p' $(BDF_LIST))
@@ -38,7 +43,7 @@ ifeq ($(strip $(BDF_PARAMS)),)
   $(error no parameters read from $(BDF_LIST))
 endif
 ifneq ($(filter-out $(BDF_PARAMS),$(foreach p,$(BDF_OVERRIDES),$(firstword $(subst =, ,$(p))))),)
-  $(error reduced sizes name a parameter missing from $(BDF_LIST))
+  $(error parameter overrides name a parameter missing from $(BDF_LIST))
 endif
 export VERILOG_TOP_PARAMS = $(BDF_PARAMS)
 
