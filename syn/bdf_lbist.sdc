@@ -1,21 +1,50 @@
 # Bideford-LBIST timing constraints
 
+# Port lookup
+# A bus of one bit (one memory, one test point of a kind, one domain) is a scalar port
+# in the netlist, and OpenSTA stops on a bus pattern such as name[*] that meets a scalar
+# or no port at all. Ports are therefore taken by their bare name, which returns every
+# bit of a bus or the scalar itself, and a name that matches nothing stops the run.
+proc bdf_ports { names } {
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if { [llength $found] == 0 } {
+      error "bdf_ports: no port $name"
+    }
+    set ports [concat $ports $found]
+  }
+  return $ports
+}
+
+# Take bit index of a bus port, or the port itself when it is a scalar and index is 0
+proc bdf_port_bit { name index } {
+  set found [get_ports -quiet "$name\[$index\]"]
+  if { [llength $found] == 0 && $index == 0 } {
+    set found [get_ports -quiet $name]
+  }
+  if { [llength $found] != 1 } {
+    error "bdf_port_bit: no single port $name\[$index\]"
+  }
+  return $found
+}
+
 # Clocks
 set clk_period 15.625
 set tck_period 62.5
 set ssn_period 15.625
-create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name tck -period $tck_period [get_ports tck]
-create_clock -name ssn_clk -period $ssn_period [get_ports ssn_clk]
+create_clock -name clk -period $clk_period [bdf_ports clk]
+create_clock -name tck -period $tck_period [bdf_ports tck]
+create_clock -name ssn_clk -period $ssn_period [bdf_ports ssn_clk]
 
 # Gated domain clocks leave through the clock gates
 # Name them by index, because get_ports does not return the bits in order. Their source
 # latency follows the combinational path from clk through each gate, and never the
 # enable latch, whose transparent phase would otherwise pass clk on as a clock edge.
-set domains [llength [get_ports {cut_clk[*]}]]
+set domains [llength [bdf_ports cut_clk]]
 for {set domain 0} {$domain < $domains} {incr domain} {
-  create_generated_clock -name cut_clk_$domain -source [get_ports clk] -divide_by 1 \
-    -combinational [get_ports "cut_clk\[$domain\]"]
+  create_generated_clock -name cut_clk_$domain -source [bdf_ports clk] -divide_by 1 \
+    -combinational [bdf_port_bit cut_clk $domain]
 }
 
 # Clock domain crossings
@@ -64,21 +93,21 @@ set out_min [expr {0.0}]
 # APB and reset controller
 # rst_domains changes only with rst_req, and the reset controller reads it on the rising
 # edge of rst_req, so it takes the same budget.
-set apb_inputs [get_ports {PSEL PENABLE PWRITE PADDR[*] PWDATA[*] PSTRB[*] PPROT[*]}]
+set apb_inputs [bdf_ports {PSEL PENABLE PWRITE PADDR PWDATA PSTRB PPROT}]
 set_input_delay -clock clk -max $in_max $apb_inputs
 set_input_delay -clock clk -min $in_min $apb_inputs
 set_output_delay -clock clk -max $out_max \
-  [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req rst_domains[*]}]
+  [bdf_ports {PREADY PRDATA PSLVERR irq rst_req rst_domains}]
 set_output_delay -clock clk -min $out_min \
-  [get_ports {PREADY PRDATA[*] PSLVERR irq rst_req rst_domains[*]}]
-set_input_delay -clock clk -max $in_max [get_ports rst_ack]
-set_input_delay -clock clk -min $in_min [get_ports rst_ack]
+  [bdf_ports {PREADY PRDATA PSLVERR irq rst_req rst_domains}]
+set_input_delay -clock clk -max $in_max [bdf_ports rst_ack]
+set_input_delay -clock clk -min $in_min [bdf_ports rst_ack]
 
 # Tester channels
-set_input_delay -clock clk -max $in_max [get_ports {chan_in[*]}]
-set_input_delay -clock clk -min $in_min [get_ports {chan_in[*]}]
-set_output_delay -clock clk -max $out_max [get_ports {chan_out[*] chan_strobe}]
-set_output_delay -clock clk -min $out_min [get_ports {chan_out[*] chan_strobe}]
+set_input_delay -clock clk -max $in_max [bdf_ports chan_in]
+set_input_delay -clock clk -min $in_min [bdf_ports chan_in]
+set_output_delay -clock clk -max $out_max [bdf_ports {chan_out chan_strobe}]
+set_output_delay -clock clk -min $out_min [bdf_ports {chan_out chan_strobe}]
 
 # CUT side budget
 # Routing and scan cell setup take up to 0.30 of a period, with no credit for the CUT
@@ -92,16 +121,16 @@ set cut_out_min [expr {-0.20 * $clk_period}]
 # A chain may belong to any domain, so the shared ports are timed against every one.
 # cut_se[d] and cut_domain_test[d] reach only the logic and the collars of domain d, so
 # each is timed against its own domain clock.
-set cut_shared [get_ports {cut_si[*] cut_test_mode cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
+set cut_shared [bdf_ports {cut_si cut_test_mode cut_tp_ctrl_en cut_tp_obs_en}]
 for {set domain 0} {$domain < $domains} {incr domain} {
   set cut_clock [get_clocks cut_clk_$domain]
-  set cut_own [get_ports "cut_se\[$domain\] cut_domain_test\[$domain\]"]
+  set cut_own [concat [bdf_port_bit cut_se $domain] [bdf_port_bit cut_domain_test $domain]]
   set_output_delay -clock $cut_clock -max $cut_out_max -add_delay $cut_shared
   set_output_delay -clock $cut_clock -min $cut_out_min -add_delay $cut_shared
   set_output_delay -clock $cut_clock -max $cut_out_max $cut_own
   set_output_delay -clock $cut_clock -min $cut_out_min $cut_own
-  set_input_delay -clock $cut_clock -max $in_max -add_delay [get_ports {cut_so[*]}]
-  set_input_delay -clock $cut_clock -min $in_min -add_delay [get_ports {cut_so[*]}]
+  set_input_delay -clock $cut_clock -max $in_max -add_delay [bdf_ports cut_so]
+  set_input_delay -clock $cut_clock -min $in_min -add_delay [bdf_ports cut_so]
 }
 
 # Hold the CUT outputs against the pulse one cycle earlier
@@ -111,8 +140,8 @@ for {set domain 0} {$domain < $domains} {incr domain} {
 # the same-edge hold check would describe a race that cannot occur. cut_domain_test[d]
 # rises a cycle after the last mission pulse of domain d and falls at the edge where its
 # gate opens, whose first pulse comes a cycle later.
-set cut_outputs [get_ports {cut_si[*] cut_se[*] cut_test_mode cut_domain_test[*]
-  cut_tp_ctrl_en[*] cut_tp_obs_en[*]}]
+set cut_outputs [bdf_ports {cut_si cut_se cut_test_mode cut_domain_test cut_tp_ctrl_en
+  cut_tp_obs_en}]
 set_multicycle_path -hold 1 -to $cut_outputs
 
 # Isolation enables
@@ -122,8 +151,8 @@ set_multicycle_path -hold 1 -to $cut_outputs
 # the cells, the wiring and the capturing flop get the rest of the period.
 set iso_out_max 9.6
 set iso_out_min 0.0
-set_output_delay -clock clk -max $iso_out_max [get_ports {cut_iso[*]}]
-set_output_delay -clock clk -min $iso_out_min [get_ports {cut_iso[*]}]
+set_output_delay -clock clk -max $iso_out_max [bdf_ports cut_iso]
+set_output_delay -clock clk -min $iso_out_min [bdf_ports cut_iso]
 
 # Memory BIST bus and result chain
 # The bus carries a new operation every cycle and the collars take it one period after the
@@ -134,22 +163,22 @@ set mbist_out_max 9.6
 set mbist_out_min 0.0
 set mbist_in_max 13.4
 set mbist_in_min 0.5
-set mbist_outputs [get_ports {mbist_cmd_op[*] mbist_cmd_addr[*] mbist_cmd_data
-  mbist_cmd_background[*] mbist_cmd_element[*] mbist_cmd_pass mbist_cmd_repair
-  mbist_mem_sel[*] mbist_chain_si}]
+set mbist_outputs [bdf_ports {mbist_cmd_op mbist_cmd_addr mbist_cmd_data
+  mbist_cmd_background mbist_cmd_element mbist_cmd_pass mbist_cmd_repair mbist_mem_sel
+  mbist_chain_si}]
 set_output_delay -clock clk -max $mbist_out_max $mbist_outputs
 set_output_delay -clock clk -min $mbist_out_min $mbist_outputs
-set_input_delay -clock clk -max $mbist_in_max [get_ports mbist_chain_so]
-set_input_delay -clock clk -min $mbist_in_min [get_ports mbist_chain_so]
+set_input_delay -clock clk -max $mbist_in_max [bdf_ports mbist_chain_so]
+set_input_delay -clock clk -min $mbist_in_min [bdf_ports mbist_chain_so]
 
 # JTAG, launched and captured on tck
 # The instruction register, the SIBs and the segments load on the falling edge of tck,
 # as the TDO flops do. Their paths to and from the rising-edge flops get half a tck
 # period (31.25 ns), which is ample, so they carry no exception.
-set_input_delay -clock tck -max [expr {0.30 * $tck_period}] [get_ports {tms tdi}]
-set_input_delay -clock tck -min [expr {0.05 * $tck_period}] [get_ports {tms tdi}]
-set_output_delay -clock tck -max [expr {0.30 * $tck_period}] [get_ports {tdo tdo_en}]
-set_output_delay -clock tck -min 0.0 [get_ports {tdo tdo_en}]
+set_input_delay -clock tck -max [expr {0.30 * $tck_period}] [bdf_ports {tms tdi}]
+set_input_delay -clock tck -min [expr {0.05 * $tck_period}] [bdf_ports {tms tdi}]
+set_output_delay -clock tck -max [expr {0.30 * $tck_period}] [bdf_ports {tdo tdo_en}]
+set_output_delay -clock tck -min 0.0 [bdf_ports {tdo tdo_en}]
 
 # Streaming scan bus
 # A hop between adjacent dies launches at the falling edge of the upstream ssn_clk and
@@ -174,20 +203,20 @@ if { $ssn_hop_max > $ssn_in_max || $ssn_hop_min < $ssn_in_min } {
   error "stream hop budget ($ssn_hop_min to $ssn_hop_max ns) leaves the port window\
     ($ssn_in_min to $ssn_in_max ns)"
 }
-set_input_delay -clock ssn_clk -max $ssn_in_max [get_ports {ssn_data_in[*]}]
-set_input_delay -clock ssn_clk -min $ssn_in_min [get_ports {ssn_data_in[*]}]
+set_input_delay -clock ssn_clk -max $ssn_in_max [bdf_ports ssn_data_in]
+set_input_delay -clock ssn_clk -min $ssn_in_min [bdf_ports ssn_data_in]
 
 # Time the outputs against the falling edge that launches them
 # The next die needs them at most 3.0 ns after that edge, and they must not change before
 # it, which keeps the half period of hold margin of the falling-edge stage.
 set ssn_out_max [expr {$ssn_period - $ssn_fall_to_out_max}]
 set ssn_out_min [expr {-$ssn_fall_to_out_min}]
-set_output_delay -clock ssn_clk -clock_fall -max $ssn_out_max [get_ports {ssn_data_out[*]}]
-set_output_delay -clock ssn_clk -clock_fall -min $ssn_out_min [get_ports {ssn_data_out[*]}]
+set_output_delay -clock ssn_clk -clock_fall -max $ssn_out_max [bdf_ports ssn_data_out]
+set_output_delay -clock ssn_clk -clock_fall -min $ssn_out_min [bdf_ports ssn_data_out]
 
 # The last rising-edge pass-through flop drives the falling-edge output flop directly,
 # which gives the path half an ssn_clk period (7.8 ns), so it carries no exception. The
 # pass-through flops have no reset, so the rst_n false path below does not reach them.
 
 # Asynchronous resets are synchronized inside the block
-set_false_path -from [get_ports {rst_n trst_n}]
+set_false_path -from [bdf_ports {rst_n trst_n}]

@@ -33,7 +33,7 @@ DESIGNS = {
         "domain_clocks": "cut_clk",
         "untimed": [
             (r"clk|tck|ssn_clk", "clock source, timed through its clock tree"),
-            (r"cut_clk\[\d+\]",
+            (r"cut_clk(\[\d+\])?",
              "generated clock of a CUT domain, the reference edge of every CUT port delay"),
             (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
         ],

@@ -149,10 +149,11 @@ foreach {check delay corner} $checks {
 }
 
 # Report the stream ports on their own
+# bdf_ports comes from bdf_lbist.sdc, which takes a scalar port as well as a bus.
 foreach {check delay corner} $checks {
-  report_checks -from [get_ports {ssn_data_in[*]}] -path_delay $delay -corner $corner \
+  report_checks -from [bdf_ports ssn_data_in] -path_delay $delay -corner $corner \
     -digits 3 > $timing_dir/${check}_ssn_data_in_${corner}.rpt
-  report_checks -to [get_ports {ssn_data_out[*]}] -path_delay $delay -corner $corner \
+  report_checks -to [bdf_ports ssn_data_out] -path_delay $delay -corner $corner \
     -digits 3 > $timing_dir/${check}_ssn_data_out_${corner}.rpt
 }
 

@@ -53,7 +53,7 @@ proc write_domain_ports { channel } {
   foreach group {cut_iso cut_domain_test rst_domains} {
     set ports {}
     foreach port [get_ports -quiet "${group}*"] {
-      if { [regexp [format {^%s\[[0-9]+\]$} $group] [get_full_name $port]] } {
+      if { [regexp [format {^%s(\[[0-9]+\])?$} $group] [get_full_name $port]] } {
         lappend ports $port
       }
     }
