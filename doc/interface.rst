@@ -2941,7 +2941,8 @@ run.
 
 After ``rst_n`` the code reads 0, the flags are clear and the code is not valid, so the
 level in force is 3 until the first conversion is taken. The first toggle change after
-``rst_n`` is taken like any other.
+``rst_n`` is taken like any other. The block's copy of the toggle resets low, so a toggle
+that is already high when ``rst_n`` is released counts as a change, and its code is taken.
 
 Throttling is on when ``THR_CTRL.enable`` is set. It applies to a run when it is on at
 START and the run's sessions (0 to ``SESSIONS`` - 1) hold no top-up session and no

@@ -56,7 +56,7 @@ the result chain.
   ABORT key. An access in flight at `rst_n` is never performed and ends with `PSLVERR` in
   the first cycle after the release.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG instruction, and an IEEE 1687 network
-  of eight SIBs that reaches every register window. The instruction register, SIBs and
+  of ten SIBs that reaches every register window. The instruction register, SIBs and
   segments update at the falling edge of `tck` in Update-IR and Update-DR. The bridge's
   four-phase handshake keeps each request paired with its own answer through a reset of
   either side, and returns to idle by itself from any state that a partial reset can
