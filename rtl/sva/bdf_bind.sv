@@ -200,6 +200,7 @@ bind bdf_lbist_top bdf_tap_checker u_tap_checker (
     .tap_ir(u_tap.tap_ir_q),
     .tap_ir_shift(u_tap.tap_ir_shift_q),
     .ijtag_open({
+      u_ijtag.g_sib[9].ijtag_open_q,
       u_ijtag.g_sib[8].ijtag_open_q,
       u_ijtag.g_sib[7].ijtag_open_q,
       u_ijtag.g_sib[6].ijtag_open_q,
@@ -280,7 +281,7 @@ bind bdf_regfile bdf_lock_checker u_lock_checker (
     .locked(locked),
     .abort_accept(abort_accept),
     .table_write(register_write && (session_mapped || in_seed || in_mask || tp_ctrl_mapped ||
-        tp_obs_mapped || in_mem || in_stream)),
+        tp_obs_mapped || in_mem || in_stream || in_throttle)),
     .golden_write(golden_start && req_write),
     .run_cfg_q(run_cfg_q),
     .irq_en_q(irq_en_q),
