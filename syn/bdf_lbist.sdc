@@ -218,5 +218,15 @@ set_output_delay -clock ssn_clk -clock_fall -min $ssn_out_min [bdf_ports ssn_dat
 # which gives the path half an ssn_clk period (7.8 ns), so it carries no exception. The
 # pass-through flops have no reset, so the rst_n false path below does not reach them.
 
-# Asynchronous resets are synchronized inside the block
-set_false_path -from [bdf_ports {rst_n trst_n}]
+# Temperature sensor and supply monitor
+# The code bus is not synchronized. The sensor holds it for at least 4 clk periods after
+# changing the toggle, and the block takes it two clk edges after the synchronized change,
+# so its pins carry no input delay and instead get a maximum delay of one period to the
+# capture register, clock latency excluded. This bounds the skew between the bits. Their
+# hold is not checked, because the code is stable around the capturing edge.
+set_max_delay $clk_period -ignore_clock_latency -from [bdf_ports mon_temp_code]
+
+# Asynchronous inputs are synchronized inside the block
+# The resets pass reset synchronizers, the toggle and the supply warning two-flop
+# synchronizers.
+set_false_path -from [bdf_ports {rst_n trst_n mon_temp_toggle mon_vdd_warn}]

@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-from synth_report import check_crossings, check_domain_ports, read_sections
+from synth_report import check_crossings, check_domain_ports, check_monitor_ports, read_sections
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
@@ -23,8 +23,9 @@ STAGES = {
     "finish": "6_",
 }
 
-# The block and the memory BIST collar, each with its clocks, its path groups and the
-# ports that carry no input or output delay, each with its reason
+# The block and the memory BIST collar, each with its clocks, its path groups, the ports
+# that carry no input or output delay and those timed by a maximum delay alone, each with
+# its reason
 DESIGNS = {
     "block": {
         "design": "bdf_lbist_{build}",
@@ -36,6 +37,12 @@ DESIGNS = {
             (r"cut_clk(\[\d+\])?",
              "generated clock of a CUT domain, the reference edge of every CUT port delay"),
             (r"rst_n|trst_n", "asynchronous reset, synchronized inside the block (false path)"),
+            (r"mon_temp_toggle|mon_vdd_warn",
+             "asynchronous monitor input, into a two-flop synchronizer (false path)"),
+        ],
+        "max_delay_only": [
+            (r"mon_temp_code(\[\d+\])?",
+             "asynchronous sensor code, one clk period to its capture register (maximum delay)"),
         ],
         "offset_delays": [],
         "crossings": True,
@@ -49,6 +56,7 @@ DESIGNS = {
             (r"clk", "clock source, timed through its clock tree"),
             (r"rst_n", "cold reset, asynchronous and released with the clocks stopped (false path)"),
         ],
+        "max_delay_only": [],
         # The memory domain clock may be 2.0 ns late or early against clk at the block.
         # Its bus and chain ports must carry that offset in their minimum delays, at most
         # the figure given here, so that the layout was repaired and checked against it.
@@ -258,9 +266,11 @@ def delays_of(delays, name):
     return found
 
 
-def check_ports(entries, delays, untimed_ports, problems):
-    """Both delays on every port and a timed path of each kind where the port is used."""
+def check_ports(entries, delays, untimed_ports, problems, max_delay_ports=()):
+    """Both delays on every port and a timed path of each kind where the port is used, and
+    on a port under a maximum delay alone no delay, no minimum path and a met maximum path."""
     untimed = {}
+    max_only = {}
     unused = []
     checked = 0
     for key, value in entries:
@@ -274,6 +284,18 @@ def check_ports(entries, delays, untimed_ports, problems):
             untimed.setdefault(reason, []).append(name)
             if slacks != {"min": "none", "max": "none"}:
                 problems.append(f"port {name} is listed as untimed but has timed paths")
+            continue
+        reason = next((why for pattern, why in max_delay_ports if re.fullmatch(pattern, name)), None)
+        if reason is not None:
+            max_only.setdefault(reason, []).append(name)
+            if delays_of(delays, name):
+                problems.append(f"port {name} is timed by a maximum delay alone but has a port delay")
+            if slacks["min"] != "none":
+                problems.append(f"port {name} is timed by a maximum delay alone but has a min path")
+            if slacks["max"] == "none":
+                problems.append(f"{direction} port {name} has no timed max path")
+            elif float(slacks["max"]) < 0:
+                problems.append(f"{direction} port {name}: negative max slack {slacks['max']} ns")
             continue
 
         # Require both delays in the constraints
@@ -303,6 +325,8 @@ def check_ports(entries, delays, untimed_ports, problems):
         print(f"  tied off or unused inside, delays set but no path: {' '.join(unused)}")
     for reason, names in untimed.items():
         print(f"  no delay, {reason}: {' '.join(names)}")
+    for reason, names in max_only.items():
+        print(f"  maximum delay alone, {reason}: {' '.join(names)}")
     if checked == 0:
         problems.append("no port was checked")
 
@@ -426,8 +450,12 @@ def summarize(sections, delays, mode, build, expected_macros):
             problems.append("report section missing: domain_ports")
         else:
             check_domain_ports(sections["domain_ports"], CORNERS, problems)
+        if "monitor_ports" not in sections:
+            problems.append("report section missing: monitor_ports")
+        else:
+            check_monitor_ports(sections["monitor_ports"], CORNERS, problems)
 
-    check_ports(sections["ports"], delays, mode["untimed"], problems)
+    check_ports(sections["ports"], delays, mode["untimed"], problems, mode["max_delay_only"])
     check_offset_delays(sections["ports"], delays, mode["offset_delays"], problems)
     return problems
 

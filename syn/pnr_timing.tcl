@@ -151,12 +151,14 @@ foreach {check delay} {setup max hold min} {
   }
 }
 
-# Time the stream crossings and the ports of the run of one domain, which the collar lacks
+# Time the stream crossings, the ports of the run of one domain and the monitor inputs,
+# which the collar lacks
 if { [llength [get_clocks -quiet ssn_clk]] > 0 } {
   foreach corner $::env(CORNERS) {
     write_crossings $summary $corner
   }
   write_domain_ports $summary
+  write_monitor_ports $summary
 }
 
 # Worst paths into the golden RAM macro

@@ -10,10 +10,12 @@ TIMED = [("setup", clock, "slow") for clock in CLOCKS] + [("hold", clock, "fast"
 PATH_FIELDS = ("slack", "startpoint", "endpoint", "depth")
 LISTED_PATHS = 10
 DEFS = Path(__file__).resolve().parent.parent / "rtl" / "include" / "bdf_defs.vh"
+TOP = Path(__file__).resolve().parent.parent / "rtl" / "bdf_lbist_top.v"
 STATUS_BITS = 3
 CLK_PERIOD = 15.625
 DOMAIN_PORTS = ("cut_iso", "cut_domain_test", "rst_domains")
 SINGLE_CYCLE_PORTS = ("cut_iso",)
+SYNCHRONIZED_MONITORS = ("mon_temp_toggle", "mon_vdd_warn")
 
 
 def crossing_widths(defs_path=DEFS):
@@ -60,6 +62,68 @@ def check_crossings(entries, corner, problems, widths=None):
     for name in widths:
         if name not in seen:
             problems.append(f"crossing {name}: missing from the {corner} corner report")
+
+
+def temperature_width(top_path=TOP):
+    """Bits of the temperature code bus, from the default of the top parameter."""
+    match = re.search(r"parameter\s+integer\s+TEMP_WIDTH\s*=\s*(\d+)", top_path.read_text())
+    if not match:
+        raise ValueError(f"{top_path.name}: TEMP_WIDTH not found")
+    return int(match.group(1))
+
+
+def check_monitor_ports(entries, corners, problems, code_bits=None):
+    """The temperature code bus under a maximum delay of one period to the capture register
+    at every corner, and the toggle and the supply warning untimed into their synchronizers."""
+    code_bits = temperature_width() if code_bits is None else code_bits
+    code_lines = {}
+    sync_lines = {}
+    for name, value in entries:
+        fields = value.split()
+        if name == "mon_temp_code" and len(fields) in (4, 6) and fields[0] in corners \
+                and fields[0] not in code_lines:
+            code_lines[fields[0]] = fields[1:]
+        elif name in SYNCHRONIZED_MONITORS and len(fields) == 3 and name not in sync_lines:
+            sync_lines[name] = fields
+        else:
+            raise ValueError(f"monitor_ports: line not understood: {name} {value}")
+    for corner in corners:
+        where = f"mon_temp_code {corner}"
+        fields = code_lines.get(corner)
+        if fields is None:
+            problems.append(f"{where}: missing from the report")
+            continue
+        bits, timed, captured = (int(field) for field in fields[:3])
+        if bits != code_bits:
+            problems.append(f"{where}: {bits} port bits found, {code_bits} expected")
+        if timed != bits or len(fields) == 3:
+            problems.append(f"{where}: {bits - timed} of {bits} bits without a maximum delay")
+            continue
+        if captured != bits:
+            problems.append(f"{where}: {bits - captured} of {bits} bits end elsewhere than at one "
+                            f"capture register of the throttle")
+        slack, required = float(fields[3]), float(fields[4])
+        print(f"  {where:<22} worst slack {slack:8.3f} ns over {bits} bits, required {required:.3f} ns")
+        if slack < 0:
+            problems.append(f"{where}: negative slack {slack:.3f} ns")
+
+        # A looser bound than one period would let the bits settle after the capturing edge
+        if required > CLK_PERIOD + 1e-3:
+            problems.append(f"{where}: required time {required:.3f} ns, more than one cycle")
+    for name in SYNCHRONIZED_MONITORS:
+        fields = sync_lines.get(name)
+        if fields is None:
+            problems.append(f"{name}: missing from the monitor report")
+            continue
+        ports, timed, synchronized = (int(field) for field in fields)
+        print(f"  {name:<22} {ports} port, {timed} timed, {synchronized} into its synchronizer")
+        if ports != 1:
+            problems.append(f"{name}: {ports} ports found, 1 expected")
+            continue
+        if timed:
+            problems.append(f"{name}: has a timed path, so it is not constrained as asynchronous")
+        if synchronized != 1:
+            problems.append(f"{name}: does not end at the first flop of its synchronizer alone")
 
 
 def read_sections(lines):
@@ -156,7 +220,8 @@ def check_domain_ports(entries, corners, problems):
 def summarize(sections, build, expected_macros):
     problems = []
     required = ["cells", "area", "repair"] + [" ".join(name) for name in TIMED]
-    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "domain_ports", "end"]
+    required += ["setup_internal clk slow", "setup_paths clk slow", "crossings slow", "domain_ports",
+                 "monitor_ports", "end"]
     for name in required:
         if name not in sections:
             problems.append(f"report section missing: {name}")
@@ -226,6 +291,7 @@ def summarize(sections, build, expected_macros):
 
     check_crossings(sections["crossings slow"], "slow", problems)
     check_domain_ports(sections["domain_ports"], ("slow", "fast"), problems)
+    check_monitor_ports(sections["monitor_ports"], ("slow", "fast"), problems)
     return problems
 
 

@@ -181,6 +181,9 @@ write_crossings $summary slow
 
 # Time the ports of the run of one domain
 write_domain_ports $summary
+
+# Time the temperature sensor and supply monitor inputs
+write_monitor_ports $summary
 puts $summary "SECTION end"
 close $summary
 

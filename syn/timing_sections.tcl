@@ -87,3 +87,96 @@ proc write_domain_ports { channel } {
     }
   }
 }
+
+# Synchronizer of each monitor input, and the unit that captures the code bus
+set monitor_syncs {
+  mon_temp_toggle u_throttle.u_toggle_sync
+  mon_vdd_warn u_throttle.u_warn_sync
+}
+set monitor_capture u_throttle
+
+# Follow a net through buffers and inverters to the input pins it ends at
+proc load_ends { net } {
+  set ends {}
+  foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -quiet -of_objects $load]
+    set lib_cell [get_lib_cells -quiet -of_objects $cell]
+    if { $lib_cell ne "" && ([get_property $lib_cell is_buffer] \
+      || [get_property $lib_cell is_inverter]) } {
+      foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+        set ends [concat $ends [load_ends [get_nets -quiet -of_objects $output]]]
+      }
+    } else {
+      lappend ends $load
+    }
+  }
+  return $ends
+}
+
+# Write the checks of the monitor inputs
+# Every code bit must have exactly one endpoint, a pin of the capturing unit, under the
+# maximum delay. Its worst slack comes with the largest required time, which tells the
+# one-period bound from a looser one. The toggle and the warning must have no timed path
+# and reach the first flop of their own synchronizer and nothing else.
+proc write_monitor_ports { channel } {
+  global monitor_syncs monitor_capture
+  puts $channel "SECTION monitor_ports"
+  set code_ports [get_ports -quiet mon_temp_code]
+  foreach corner $::env(CORNERS) {
+    set timed 0
+    set captured 0
+    set slacks {}
+    set requireds {}
+    foreach port $code_ports {
+      set paths [find_timing_paths -from $port -path_delay max -corner $corner \
+        -group_path_count 100 -endpoint_path_count 1 -unique_paths_to_endpoint]
+      if { [llength $paths] == 0 } {
+        continue
+      }
+      incr timed
+      set inside 0
+      foreach path_end $paths {
+        set slack [get_property $path_end slack]
+        set arrival [get_property [lindex [get_property $path_end points] end] arrival]
+        lappend slacks $slack
+        lappend requireds [expr { $arrival + $slack }]
+        set endpoint [get_property $path_end endpoint]
+        if { ![get_property $endpoint is_port] \
+          && [string first "$monitor_capture." [get_full_name $endpoint]] == 0 } {
+          incr inside
+        }
+      }
+      if { [llength $paths] == 1 && $inside == 1 } {
+        incr captured
+      }
+    }
+    set fields [list mon_temp_code $corner [llength $code_ports] $timed $captured]
+    if { $timed > 0 } {
+      lappend fields [format "%.3f" [tcl::mathfunc::min {*}$slacks]]
+      lappend fields [format "%.3f" [tcl::mathfunc::max {*}$requireds]]
+    }
+    puts $channel [join $fields " "]
+  }
+  foreach {name instance} $monitor_syncs {
+    set ports [get_ports -quiet $name]
+    set first [get_pins -hierarchical -quiet "$instance.sync_meta_q*/D"]
+    set first_name [expr { [llength $first] == 1 ? [get_full_name $first] : "" }]
+    set timed 0
+    set synchronized 0
+    foreach port $ports {
+      foreach delay {max min} {
+        if { [llength [find_timing_paths -from $port -path_delay $delay]] > 0 } {
+          incr timed
+          break
+        }
+      }
+
+      # Take the net by the port name, because a net cannot be asked of a port
+      set ends [load_ends [get_nets -quiet [get_full_name $port]]]
+      if { [llength $ends] == 1 && [get_full_name [lindex $ends 0]] eq $first_name } {
+        incr synchronized
+      }
+    }
+    puts $channel [join [list $name [llength $ports] $timed $synchronized] " "]
+  }
+}

@@ -160,3 +160,23 @@ def test_port_check(tmp_path):
     print(f"problems with irq and PREADY added: {problems}")
     assert problems == ["output port irq has no min output delay for its fall edge",
                         "output port PREADY has no min output delay"]
+
+
+def test_maximum_delay_port_check(tmp_path):
+    # A port under a maximum delay alone must keep no port delay and no min path
+    code = [(r"mon_temp_code(\[\d+\])?", "sensor code")]
+    text = WRITTEN + "set_input_delay 4.0 -clock [get_clocks {clk}] -max [get_ports {mon_temp_code[2]}]\n"
+    delays = delays_from(tmp_path, text)
+    entries = [("mon_temp_code[0]", "input arcs 1 min none max 15.104"),
+               ("mon_temp_code[1]", "input arcs 1 min none max -0.020"),
+               ("mon_temp_code[2]", "input arcs 1 min none max 15.104"),
+               ("mon_temp_code[3]", "input arcs 1 min 0.100 max 15.104"),
+               ("mon_temp_code[4]", "input arcs 1 min none max none"),
+               ("PADDR[2]", "input arcs 3 min 0.100 max 1.000")]
+    problems = []
+    pnr_report.check_ports(entries, delays, [], problems, code)
+    print(f"problems: {problems}")
+    assert problems == ["input port mon_temp_code[1]: negative max slack -0.020 ns",
+                        "port mon_temp_code[2] is timed by a maximum delay alone but has a port delay",
+                        "port mon_temp_code[3] is timed by a maximum delay alone but has a min path",
+                        "input port mon_temp_code[4] has no timed max path"]

@@ -143,3 +143,76 @@ def test_isolation_under_a_multicycle_exception_fails():
 def test_unreadable_domain_line_fails(entry):
     with pytest.raises(ValueError, match="line not understood"):
         check_domains(domain_entries() + [entry])
+
+
+# Code bus and synchronized inputs of the throttle, as the timing scripts write them
+def monitor_entries(changes=None):
+    lines = {
+        ("mon_temp_code", "slow"): "slow 10 10 10 15.104 15.437",
+        ("mon_temp_code", "fast"): "fast 10 10 10 15.416 15.555",
+        ("mon_temp_toggle", None): "1 0 1",
+        ("mon_vdd_warn", None): "1 0 1",
+    }
+    lines.update(changes or {})
+    return [(name, value) for (name, _), value in lines.items() if value is not None]
+
+
+def check_monitors(entries):
+    problems = []
+    synth_report.check_monitor_ports(entries, ("slow", "fast"), problems, code_bits=10)
+    print(f"problems: {problems}")
+    return problems
+
+
+def test_code_width_follows_the_top(tmp_path):
+    top = tmp_path / "bdf_lbist_top.v"
+    top.write_text("module bdf_lbist_top #(\n    parameter integer TEMP_WIDTH = 12,\n")
+    assert synth_report.temperature_width(top) == 12
+    top.write_text("module bdf_lbist_top;\n")
+    with pytest.raises(ValueError, match="TEMP_WIDTH"):
+        synth_report.temperature_width(top)
+
+
+def test_monitor_ports_pass():
+    assert check_monitors(monitor_entries()) == []
+
+
+def test_code_bus_without_maximum_delay_fails():
+    entries = monitor_entries({("mon_temp_code", "slow"): "slow 10 0 0",
+                               ("mon_temp_code", "fast"): "fast 10 7 7 15.416 15.555"})
+    assert check_monitors(entries) == ["mon_temp_code slow: 10 of 10 bits without a maximum delay",
+                                       "mon_temp_code fast: 3 of 10 bits without a maximum delay"]
+
+
+def test_code_bus_loose_negative_or_misrouted_fails():
+    entries = monitor_entries({("mon_temp_code", "slow"): "slow 10 10 10 30.729 31.062",
+                               ("mon_temp_code", "fast"): "fast 9 9 8 -0.050 15.555"})
+    assert check_monitors(entries) == [
+        "mon_temp_code slow: required time 31.062 ns, more than one cycle",
+        "mon_temp_code fast: 9 port bits found, 10 expected",
+        "mon_temp_code fast: 1 of 9 bits end elsewhere than at one capture register of the throttle",
+        "mon_temp_code fast: negative slack -0.050 ns",
+    ]
+
+
+def test_synchronized_input_timed_or_elsewhere_fails():
+    entries = monitor_entries({("mon_temp_toggle", None): "1 1 1", ("mon_vdd_warn", None): "1 0 0"})
+    assert check_monitors(entries) == [
+        "mon_temp_toggle: has a timed path, so it is not constrained as asynchronous",
+        "mon_vdd_warn: does not end at the first flop of its synchronizer alone",
+    ]
+
+
+def test_monitor_missing_fails():
+    entries = monitor_entries({("mon_temp_code", "fast"): None, ("mon_vdd_warn", None): "0 0 0",
+                               ("mon_temp_toggle", None): None})
+    assert check_monitors(entries) == ["mon_temp_code fast: missing from the report",
+                                       "mon_temp_toggle: missing from the monitor report",
+                                       "mon_vdd_warn: 0 ports found, 1 expected"]
+
+
+@pytest.mark.parametrize("entry", [("mon_temp_code", "typical 10 10 10 1.0 1.0"), ("mon_temp_code", "slow 10 10 10 1.0"),
+                                   ("mon_vdd_warn", "1 0"), ("mon_temp_toggle", "1 0 1"), ("rst_n", "1 0 1")])
+def test_unreadable_monitor_line_fails(entry):
+    with pytest.raises(ValueError, match="line not understood"):
+        check_monitors(monitor_entries() + [entry])
