@@ -236,7 +236,7 @@ of which beats the headline by more than the sampling margin.
      - Measured by
    * - Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build
      - no negative slack
-     - +2.04 ns / +2.04 ns (``mbist_chain_so`` into the block), register to register +4.12 ns / +6.37 ns
+     - +2.04 ns / +2.04 ns (``mbist_chain_so`` into the block), register to register +5.68 ns / +6.12 ns
      - ``make synth``
    * - Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (``cut_clk`` path groups), large build, before placement
      - no negative slack
@@ -248,7 +248,7 @@ of which beats the headline by more than the sampling margin.
      - ``make synth SYNTH_BUILD=small``
    * - Standard cells after synthesis, large / small build
      - none
-     - 196,633 (and one SRAM macro) / 86,403, of which 108,480 / 45,136 are buffers
+     - 198,200 (and one SRAM macro) / 91,797, of which 109,328 / 48,807 are buffers
      - ``make synth``
    * - Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack of the ``ssn_clk`` group (``ssn_data_in`` setup, ``ssn_data_out`` hold)
      - no negative slack
@@ -256,19 +256,28 @@ of which beats the headline by more than the sampling margin.
      - ``make synth``
    * - Crossings between ``clk`` and ``ssn_clk`` (Gray-coded pointers, emptying handshake, node enable and status), worst slack against their 15.625 ns maximum delay, large / small build
      - no negative slack
-     - +14.65 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.76 ns / 0.23 to 0.25 ns
+     - +14.67 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.74 ns / 0.23 to 0.25 ns
      - ``make synth``
    * - Run-of-one-domain ports before placement, large / small build, worst setup (slow) / hold (fast) slack: ``cut_iso`` (single cycle, 9.6 ns output delay), ``cut_domain_test``, ``rst_domains``
      - no negative slack
      - ``cut_iso`` +5.77 / +0.11 ns and +5.79 / +0.10 ns, ``cut_domain_test`` +10.80 / +12.34 ns and +10.86 / +12.23 ns, ``rst_domains`` +10.51 / +0.14 ns and +10.41 / +0.22 ns
      - ``make synth``
+   * - Temperature code bus ``mon_temp_code`` under its one-period maximum delay to the capture register, worst slack at the slow / fast corner, large / small build, with ``mon_temp_toggle`` and ``mon_vdd_warn`` untimed into their synchronizers
+     - no negative slack
+     - +15.11 / +15.41 ns and +15.10 / +15.42 ns over 10 bits, both synchronized inputs untimed and each into its own synchronizer alone
+     - ``make synth``
+   * - Timing with one memory and one test point of each kind, whose ports are scalar, worst ``clk`` setup slack, slow corner
+     - no negative slack
+     - +2.04 ns, register to register +5.73 ns, 81,734 cells
+     - ``make synth SYNTH_BUILD=small SYNTH_PARAMS="NUM_MEMS=1 NUM_TP_CTRL=1 NUM_TP_OBS=1"``
    * - Collar at its largest configuration (16 address bits, 128 data bits, ``COL_MUX`` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement
      - no negative slack
      - +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells
      - ``make synth-collar``
 
-The small-build synthesis figures were measured before the default INIT limit and the
-APB reset rule were added, which add a few gates.
+The ``make synth`` rows of this table were measured again with the shift throttle unit
+but before its use in the shift controller and the sequencer was merged, and will
+change with that logic.
 
 .. list-table:: Layout and gate level
    :header-rows: 1
@@ -650,9 +659,9 @@ Layout and timing
   constraints of ``cut_iso``, ``cut_domain_test`` and ``rst_domains`` are timed after
   routing on the small and reduced large builds, and before placement only on the whole
   large build.
-* ``syn/bdf_lbist.sdc`` names bus ports with ``[*]``, so a build with a single memory or
-  a single test point of a kind, whose port is then scalar, stops OpenSTA. The shipped
-  builds have neither.
+* The constraints of the monitor inputs (the maximum delay of ``mon_temp_code`` and the
+  false paths of ``mon_temp_toggle`` and ``mon_vdd_warn``) are timed only before
+  placement. No layout has been run with them.
 * Equivalence of the synthesized netlist with the RTL has not been checked.
 
 Formal proofs and mutants
