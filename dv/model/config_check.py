@@ -1,5 +1,7 @@
 # Configuration check at START
 
+from dataclasses import dataclass
+
 from . import timeline
 from .build_params import domain_tables
 from .regs import (DIV_VALUES, MEM_MODE_LOAD, MODE_BIST, MODE_MEMORY, MODE_RERUN, MODE_TOPUP,
@@ -35,6 +37,9 @@ SCOPE_DOMAIN = 25
 SCOPE_MODE = 26
 SCOPE_SET = 27
 SCOPE_TEST_POINT = 28
+THR_CRITICAL = 29
+THR_STALE = 30
+THR_TIMEOUT = 31
 
 RUNNABLE_MODES = (MODE_BIST, MODE_TOPUP, MODE_RERUN, MODE_MEMORY)
 MEM_ALGORITHMS = 3
@@ -215,11 +220,40 @@ def check_stream_session(run, sessions, index, stream, params):
     return OK
 
 
-def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
+@dataclass
+class ThrottleAtStart:
+    """What the throttle shows to the check: the enable, the critical flag and the stale
+    state."""
+
+    enable: bool = False
+    critical: bool = False
+    stale: bool = True
+
+
+def throttle_applies(run, sessions, enable):
+    """Throttling paces the run: it is on at START and no session of the run is a top-up
+    or a re-run session."""
+    g = as_globals(run)
+    modes = [as_session(s).mode for s in sessions[:g.sessions]]
+    return bool(enable) and not any(mode in (MODE_TOPUP, MODE_RERUN) for mode in modes)
+
+
+def check_throttle_run(run, sessions, throttle):
+    """Code 31, checked after every session."""
+    g = as_globals(run)
+    bist = any(as_session(s).mode == MODE_BIST for s in sessions[:g.sessions])
+    if throttle_applies(g, sessions, throttle.enable) and bist and g.timeout == 0:
+        return THR_TIMEOUT
+    return OK
+
+
+def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None, throttle=None):
     """Return (code, session) as ERROR_INFO reports it, (0, 0) when the run may start.
-    stream is the StreamConfig of the block, None for pin mode."""
+    stream is the StreamConfig of the block, None for pin mode. throttle is the
+    ThrottleAtStart of the run, None for throttling off."""
     g = as_globals(run)
     stream = stream if stream is not None and stream.source else None
+    throttle = throttle if throttle is not None and throttle.enable else None
 
     # Check global fields
     if g.sessions == 0 or g.sessions > params["NUM_SESSIONS"]:
@@ -236,6 +270,10 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
         code = check_stream_globals(g, stream, params)
         if code != OK:
             return code, 0
+    if throttle is not None and throttle.critical:
+        return THR_CRITICAL, 0
+    if throttle is not None and throttle.stale:
+        return THR_STALE, 0
 
     # Check every session of the run in order
     if len(sessions) < g.sessions:
@@ -250,6 +288,8 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None):
             code = check_stream_session(g, sessions, index, stream, params)
         if code != OK:
             return code, index
+    if throttle is not None and check_throttle_run(g, sessions, throttle) != OK:
+        return THR_TIMEOUT, 0
     return OK, 0
 
 

@@ -31,7 +31,13 @@ PARAMETER_RANGES = {
 }
 
 ABORT_SOURCES = {"key": regs.ABORT_KEY_SOURCE, "tap": regs.ABORT_TAP_RESET,
-                 "timeout": regs.ABORT_TIMEOUT}
+                 "timeout": regs.ABORT_TIMEOUT, "thermal": regs.ABORT_THERMAL}
+
+
+def abort_sticky(source):
+    """STICKY bit that an abort of a source sets beside done."""
+    return {regs.ABORT_TIMEOUT: regs.STICKY_TIMEOUT,
+            regs.ABORT_THERMAL: regs.STICKY_THERMAL}.get(source, regs.STICKY_ABORTED)
 
 
 class IllegalConfiguration(ValueError):
@@ -595,16 +601,18 @@ class LbistModel:
 
     # Runs
 
-    def run(self, run, sessions, cut, abort=None, keep_trace=True, prior=None, compare=True):
+    def run(self, run, sessions, cut, abort=None, keep_trace=True, prior=None, compare=True,
+            throttle=None):
         """Simulate START to idle.
 
-        abort is None or (session, last_load, source) with source "key", "tap" or
-        "timeout": the abort takes effect after load last_load of that session (-1 for
+        abort is None or (session, last_load, source) with source "key", "tap", "timeout"
+        or "thermal": the abort takes effect after load last_load of that session (-1 for
         its lead-in). In a re-run session last_load counts the re-run's own patterns, and
         the abort takes effect after the raw unload of that pattern. In a memory session
         last_load is the first bus cycle, counted from the session's first operation, that
         carries no operation (-1 and 0 for none at all). prior is the RunResult of an
         earlier run whose records survive a failed check. With compare False the goldens are not read and no interval fails.
+        throttle is the config_check.ThrottleAtStart of the run for codes 29 to 31.
 
         A Globals record with scope 1 makes this a run of its domain D. Each load then
         shifts L_D slices, the CUT captures with D isolated, and every chain outside D
@@ -617,7 +625,8 @@ class LbistModel:
         result.records = list(prior.records) if prior else empty
 
         # Configuration check
-        code, session_index = config_check.check(run, sessions, self.params, self.modes)
+        code, session_index = config_check.check(run, sessions, self.params, self.modes,
+                                                 throttle=throttle)
         if code:
             result.sticky |= regs.STICKY_CONFIG_ERROR
             result.error_code, result.error_session = code, session_index
@@ -656,8 +665,7 @@ class LbistModel:
             if last_load is not None:
                 source = ABORT_SOURCES[abort[2]]
                 result.abort_source = source
-                result.sticky |= regs.STICKY_TIMEOUT if source == regs.ABORT_TIMEOUT \
-                    else regs.STICKY_ABORTED
+                result.sticky |= abort_sticky(source)
                 break
         result.sticky |= regs.STICKY_DONE
         if self.mbist is not None:
@@ -683,9 +691,9 @@ class LbistModel:
                         keep_trace=keep_trace)
 
     def abort_during_check(self, source="key", prior=None):
-        """An abort while the configuration is checked: done and aborted, nothing else."""
+        """An abort while the configuration is checked: done and the source's bit, nothing else."""
         result = RunResult(sticky=(prior.sticky if prior else 0)
-                           | regs.STICKY_DONE | regs.STICKY_ABORTED)
+                           | regs.STICKY_DONE | abort_sticky(ABORT_SOURCES[source]))
         result.records = list(prior.records) if prior else [
             ResultRecord() for _ in range(self.params["NUM_SESSIONS"])]
         result.abort_source = ABORT_SOURCES[source]

@@ -14,6 +14,7 @@ PARAM1 = 0x0008
 PARAM2 = 0x000C
 PARAM3 = 0x0010
 PARAM4 = 0x0014
+PARAM5 = 0x0018
 CTRL = 0x0020
 RUN_CFG = 0x0024
 STATUS = 0x0028
@@ -72,6 +73,19 @@ STREAM_RX_COUNT = 0x700C
 STREAM_TX_COUNT = 0x7010
 STREAM_END = 0x7014
 
+# Throttle window
+THR_BASE = 0x7400
+THR_CTRL = 0x7400
+THR_TH_LOW = 0x7404
+THR_TH_HIGH = 0x7408
+THR_HOLD = 0x740C
+THR_STATUS = 0x7410
+THR_RUN = 0x7414
+THR_ADDED = 0x7418
+THR_END = 0x741C
+THR_STATUS_RESET = 0x03800000
+THR_LIVE = (THR_STATUS, THR_RUN, THR_ADDED)
+
 # Memory result window words
 MEM_STATUS = 0x00
 MEM_FIRST_FAIL = 0x04
@@ -96,8 +110,9 @@ STICKY_CONFIG_ERROR = 1 << 4
 STICKY_HANDSHAKE_TIMEOUT = 1 << 5
 STICKY_MEM_REPAIRED = 1 << 6
 STICKY_STREAM_ERROR = 1 << 7
-STICKY_MASK = 0xFF
-STICKY_WIDTH = 8
+STICKY_THERMAL = 1 << 8
+STICKY_MASK = 0x1FF
+STICKY_WIDTH = 9
 
 # STATUS fields
 STATUS_BUSY = 1 << 0
@@ -126,6 +141,7 @@ ABORT_KEY_SOURCE = 1
 ABORT_TAP_RESET = 2
 ABORT_TIMEOUT = 3
 ABORT_STREAM_ERROR = 4
+ABORT_THERMAL = 5
 
 # STREAM_CTRL, STREAM_NODE and STREAM_STATUS fields
 STREAM_SOURCE = 1 << 0
@@ -139,6 +155,26 @@ STREAM_OVERRUN = 1 << 0
 STREAM_IN_STEP = 1 << 1
 STREAM_NODE_ON = 1 << 2
 STREAM_COUNT_WIDTH = 24
+
+# THR_CTRL fields
+THR_ENABLE = 1 << 0
+THR_SUPPLY_LEVEL_LSB = 4
+THR_GAP_1_LSB = 8
+THR_GAP_2_LSB = 16
+THR_MAX_AGE_LSB = 24
+THR_FIELD_LSB_HIGH = 16
+
+# THR_STATUS and THR_RUN fields
+THR_FLAGS_LSB = 16
+THR_CRITICAL = 1 << 19
+THR_WARN = 1 << 20
+THR_SUPPLY_ON = 1 << 21
+THR_VALID = 1 << 22
+THR_STALE = 1 << 23
+THR_LEVEL_LSB = 24
+THR_CRIT_REQ = 1 << 27
+THR_THROTTLED = 1 << 8
+TEMP_WIDTH_DEFAULT = 10
 
 MODE_BIST = 0
 MODE_TOPUP = 1
@@ -275,6 +311,8 @@ def lookup(address, params):
     }
     if address == PARAM4:
         return Register("PARAM4", RO, _param4_word(p), 0)
+    if address == PARAM5:
+        return Register("PARAM5", RO, temp_width(p), 0)
     if address < SESSION_BASE:
         return globals_map.get(address)
 
@@ -322,7 +360,9 @@ def lookup(address, params):
             return None
         return Register(f"SESSION{session}.{kind}{word}", RW, 0, bits(min(32, points)), session)
 
-    # Stream window
+    # Throttle and stream windows
+    if address >= THR_BASE:
+        return _throttle_register(address, p)
     if address >= STREAM_BASE:
         return STREAM_REGISTERS.get(address)
 
@@ -357,6 +397,26 @@ STREAM_REGISTERS = {
     STREAM_RX_COUNT: Register("STREAM_RX_COUNT", RO, 0, 0),
     STREAM_TX_COUNT: Register("STREAM_TX_COUNT", RO, 0, 0),
 }
+
+
+def temp_width(params):
+    return params.get("TEMP_WIDTH", TEMP_WIDTH_DEFAULT)
+
+
+def _throttle_register(address, params):
+    code = bits(temp_width(params))
+    registers = {
+        THR_CTRL: Register("THR_CTRL", RW, 0, THR_ENABLE | bits(2) << THR_SUPPLY_LEVEL_LSB
+                           | bits(8) << THR_GAP_1_LSB | bits(8) << THR_GAP_2_LSB
+                           | bits(8) << THR_MAX_AGE_LSB),
+        THR_TH_LOW: Register("THR_TH_LOW", RW, 0, code | code << THR_FIELD_LSB_HIGH),
+        THR_TH_HIGH: Register("THR_TH_HIGH", RW, 0, code | code << THR_FIELD_LSB_HIGH),
+        THR_HOLD: Register("THR_HOLD", RW, 0, code | bits(16) << THR_FIELD_LSB_HIGH),
+        THR_STATUS: Register("THR_STATUS", RO, THR_STATUS_RESET, 0),
+        THR_RUN: Register("THR_RUN", RO, 0, 0),
+        THR_ADDED: Register("THR_ADDED", RO, 0, 0),
+    }
+    return registers.get(address)
 
 
 def status_scope_bits(run=None):
@@ -661,3 +721,62 @@ class StreamConfig:
 def stream_writes(stream):
     """STREAM_NODE and then STREAM_CTRL, the order in which the node can be enabled."""
     return [(STREAM_NODE, stream.node_word()), (STREAM_CTRL, stream.ctrl_word())]
+
+
+# Throttle configuration
+
+
+@dataclass
+class ThrottleConfig:
+    """The four configuration words of the throttle window in field units."""
+
+    enable: int = 0
+    supply_level: int = 0
+    gap_1: int = 0
+    gap_2: int = 0
+    max_age: int = 0
+    th_1: int = 0
+    th_2: int = 0
+    th_3: int = 0
+    th_crit: int = 0
+    hyst: int = 0
+    supply_hold: int = 0
+
+    def thresholds(self):
+        return (self.th_1, self.th_2, self.th_3)
+
+    def gap(self, level):
+        return {1: self.gap_1, 2: self.gap_2}.get(level, 0)
+
+    def words(self, params):
+        """{address: value} of THR_CTRL, THR_TH_LOW, THR_TH_HIGH and THR_HOLD."""
+        code = bits(temp_width(params))
+        high = THR_FIELD_LSB_HIGH
+        return {
+            THR_CTRL: (self.enable & 1) | (self.supply_level & 3) << THR_SUPPLY_LEVEL_LSB
+            | (self.gap_1 & 0xFF) << THR_GAP_1_LSB | (self.gap_2 & 0xFF) << THR_GAP_2_LSB
+            | (self.max_age & 0xFF) << THR_MAX_AGE_LSB,
+            THR_TH_LOW: (self.th_1 & code) | (self.th_2 & code) << high,
+            THR_TH_HIGH: (self.th_3 & code) | (self.th_crit & code) << high,
+            THR_HOLD: (self.hyst & code) | (self.supply_hold & bits(16)) << high,
+        }
+
+    @classmethod
+    def from_words(cls, words):
+        get = lambda address: words.get(address, 0)
+        ctrl, high = get(THR_CTRL), THR_FIELD_LSB_HIGH
+        return cls(enable=ctrl & 1, supply_level=_field(ctrl, THR_SUPPLY_LEVEL_LSB, 2),
+                   gap_1=_field(ctrl, THR_GAP_1_LSB, 8), gap_2=_field(ctrl, THR_GAP_2_LSB, 8),
+                   max_age=_field(ctrl, THR_MAX_AGE_LSB, 8),
+                   th_1=_field(get(THR_TH_LOW), 0, 16), th_2=_field(get(THR_TH_LOW), high, 16),
+                   th_3=_field(get(THR_TH_HIGH), 0, 16),
+                   th_crit=_field(get(THR_TH_HIGH), high, 16),
+                   hyst=_field(get(THR_HOLD), 0, 16),
+                   supply_hold=_field(get(THR_HOLD), high, 16))
+
+
+def throttle_writes(config, params):
+    """The configuration words in address order, THR_CTRL last so that the enable comes
+    with the thresholds already in place."""
+    words = config.words(params)
+    return [(address, words[address]) for address in (THR_TH_LOW, THR_TH_HIGH, THR_HOLD, THR_CTRL)]

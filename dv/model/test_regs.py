@@ -25,11 +25,12 @@ def test_global_registers():
         0x0028: ("STATUS", "RO", 0), 0x002C: ("STICKY", "RW1C", 0), 0x0030: ("IRQ_EN", "RW", 0),
         0x0034: ("ERROR_INFO", "RO", 0), 0x0038: ("PATTERN_LIVE", "RO", 0),
         0x0040: ("SHIFT_CFG", "RW", 0x0110), 0x0044: ("TIMEOUT", "RW", 0),
+        0x0018: ("PARAM5", "RO", 10),
     }
     for address, (name, access, reset) in expected.items():
         register = regs.lookup(address, SMALL_BUILD)
         assert (register.name, register.access, register.reset) == (name, access, reset)
-    for address in (0x0018, 0x001C, 0x003C, 0x0048, 0x0100, 0x03FC):
+    for address in (0x001C, 0x003C, 0x0048, 0x0100, 0x03FC):
         assert regs.lookup(address, SMALL_BUILD) is None, f"{address:#06x} should be unmapped"
     assert regs.lookup(0x0026, SMALL_BUILD).name == "RUN_CFG"
     assert regs.START_KEY == int.from_bytes(b"STRT", "big")
@@ -99,8 +100,8 @@ def test_memory_windows():
     assert regs.lookup(0x6000 + 0x20 * 15 + 0x1C, LARGE_BUILD).name == "MEM15.APPLIED_COLS"
     assert regs.lookup(0x6000 + 0x20 * 16, LARGE_BUILD) is None
     assert regs.lookup(0x5FFC, LARGE_BUILD) is None
-    assert regs.lookup(0x0030, p).writable == 0xFF
-    assert regs.lookup(0x002C, p).writable == 0xFF
+    assert regs.lookup(0x0030, p).writable == 0x1FF
+    assert regs.lookup(0x002C, p).writable == 0x1FF
     record = ResultRecord(ran=True, repaired=True)
     assert record.words()[0] == 0x9
     assert ResultRecord.from_words(record.words()) == record
@@ -260,3 +261,15 @@ def test_memory_session_codes(name, fields, code):
 def test_rerun_of_a_memory_session():
     sessions = [Session(mode=3, mem_set=1, backgrounds=1), Session(mode=2, diag_session=0)]
     assert config_check.check(Globals(sessions=2), sessions, SMALL_BUILD) == (14, 1)
+
+
+def test_throttle_window():
+    # Threshold fields hold TEMP_WIDTH bits, the status reads not valid, stale and level 3
+    p = dict(SMALL_BUILD, TEMP_WIDTH=6)
+    assert regs.lookup(0x0018, p).reset == 6
+    assert regs.lookup(0x7404, p).writable == 0x003F003F
+    assert regs.lookup(0x740C, p).writable == 0xFFFF003F
+    assert regs.lookup(0x7400, p).writable == 0xFFFFFF31
+    assert (regs.lookup(0x7410, p).access, regs.lookup(0x7410, p).reset) == ("RO", 0x03800000)
+    assert regs.lookup(0x7418, p).name == "THR_ADDED"
+    assert regs.lookup(0x741C, p) is None

@@ -644,7 +644,8 @@ class RegisterMirror:
     """Expected register contents, updated from accepted writes and the model."""
 
     IDLE_STATUS_MASK = 0xFFFFFF8F
-    RUN_REGISTERS = (regs.STATUS, regs.STICKY, regs.ERROR_INFO, regs.PATTERN_LIVE)
+    RUN_REGISTERS = (regs.STATUS, regs.STICKY, regs.ERROR_INFO, regs.PATTERN_LIVE, regs.THR_RUN,
+                     regs.THR_ADDED)
 
     def __init__(self, params):
         self.params = params
@@ -673,6 +674,10 @@ class RegisterMirror:
             return self.windows[memory][offset // 4], 0xFFFFFFFF
         if addr == regs.STATUS:
             return 0, self.status_mask
+
+        # Leave the live throttle status to the tests that model it
+        if addr == regs.THR_STATUS and addr not in self.known:
+            return None, 0
         if addr == regs.STICKY:
             return self.sticky, 0xFFFFFFFF
         if addr == regs.ERROR_INFO:
@@ -737,6 +742,8 @@ class RegisterMirror:
         """Take the outcome of a finished run from the model."""
         self.sticky |= result.sticky
         self.error_info = result.error_info
+        self.known[regs.THR_RUN] = getattr(result, "thr_run", 0)
+        self.known[regs.THR_ADDED] = getattr(result, "thr_added", 0)
         if not config_error:
             self.records = list(result.records)
 
