@@ -10,15 +10,17 @@ TEST_MODULE = "dv.top.throttle_tests"
 GROUPS = {
     "throttle_levels": ("small", ["ThrottleLevelTest"]),
     "throttle_changes": ("small", ["ThrottleChangeTest", "ThrottleAbortTest"]),
-    "throttle_check": ("small", ["ThrottleCheckTest"]),
+    "throttle_check": ("small", ["ThrottleCheckTest", "ThrottleSensorClockTest"]),
     "throttle_divs": ("small", ["ThrottleDivTest"]),
 }
 
-# Groups that run in make regress only, because DIV 2 already takes every path
-REGRESS_GROUPS = ("throttle_divs",)
+# Groups that run in make regress only
+REGRESS_GROUPS = ()
 
 # Groups that fail on the present RTL, with the reason
-KNOWN_FAILURES = {}
+THROTTLE_MISSING = ("the shift controller and the sequencer do not throttle yet: no wait cycles, "
+                    "no thermal abort, no codes 29 to 31 and THR_RUN stays 0")
+KNOWN_FAILURES = {name: THROTTLE_MISSING for name in GROUPS}
 
 
 @pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES, REGRESS_GROUPS))

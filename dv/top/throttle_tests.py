@@ -1,6 +1,7 @@
 # Shift throttling tests
 
 import cocotb
+from cocotb.triggers import Timer
 import pyuvm
 
 from dv.model import config_check, regs, throttle, timeline
@@ -381,6 +382,15 @@ class ThrottleAbortTest(ThrottleTest):
                                  pending=lambda start: [start + key_offset + d for d in (1, 2)])
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
+        # Timeout of 1024 cycles while load 0 holds, counted from the edge that accepts START
+        timed, timed_sessions = self.run_config(div_sel=0, patterns=3, timeout=1,
+                                                irq_en=regs.STICKY_TIMEOUT)
+        await self.throttled_run(timed, timed_sessions, spacing, "timeout in a held period",
+                                 source="timeout",
+                                 pending=lambda start: [start - 1 + throttle.AGE_UNIT + d
+                                                        for d in (0, 1)])
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+
         # Code goes stale in the middle of a run
         run_long, sessions_long = self.run_config(div_sel=2, patterns=1)
         await self.settle(CODE_OF_LEVEL[0])
@@ -440,3 +450,81 @@ class ThrottleCheckTest(ThrottleTest):
         await wait_cycles(throttle.AGE_UNIT + 8)
         await self.check_status("stale")
         await self.refused(run, sessions, "stale code", config_check.THR_STALE)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ThrottleSensorClockTest(ThrottleTest):
+    """A sensor on a free-running clock of its own, which is never in step with clk. The
+    edge of every change is uncertain, so only the signatures, the records and the period
+    rules are checked."""
+
+    SENSOR_PERIOD_PS = 23_750
+    TICKS_PER_CONVERSION = 9
+    CODES = (CODE_OF_LEVEL[0], CODE_OF_LEVEL[1], CODE_OF_LEVEL[2], CODE_OF_LEVEL[1])
+
+    async def sensor(self, stop):
+        dut = cocotb.top
+        index = 0
+        while not stop["done"]:
+            await Timer(self.SENSOR_PERIOD_PS * self.TICKS_PER_CONVERSION, unit="ps")
+            dut.mon_temp_code.value = self.CODES[index % len(self.CODES)]
+            self.toggle ^= 1
+            dut.mon_temp_toggle.value = self.toggle
+            index += 1
+
+    async def scenario(self):
+        await self.configure(BASE_CONFIG)
+        run, sessions = self.run_config(div_sel=1, patterns=3)
+        self.with_goldens(run, sessions)
+        stop = {"done": False}
+        cocotb.start_soon(self.sensor(stop))
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        idle_edge = await self.wait_idle(4 * self.run_cycles(run, sessions))
+        stop["done"] = True
+
+        # Records from the model of the unthrottled run
+        result = self.model.run(run, sessions, self.cut_model)
+        periods = self.shift_periods(start_edge, idle_edge)
+        allowed = {run.div + BASE_CONFIG.gap(level) for level in (0, 1, 2)}
+        lengths = sorted({length for load in periods for length in load})
+        length = self.params["MAX_CHAIN_LEN"]
+        self.expect([len(load) for load in periods] == [length] * sessions[0].patterns + [length - 1],
+                    f"{[len(load) for load in periods]} shift periods per load")
+        self.expect(set(lengths) <= allowed and len(lengths) > 1,
+                    f"period lengths {lengths}, expected some of {sorted(allowed)} beyond {run.div}")
+
+        # Allow the filler load's last period, which ends at no observed edge, any gap
+        seen = sum(length - run.div for load in periods for length in load)
+        added = await self.regs.read(regs.THR_ADDED)
+        self.expect(added - seen in {BASE_CONFIG.gap(level) for level in (0, 1, 2)},
+                    f"THR_ADDED {added}, {seen} cycles added before the filler load's last period")
+        result.thr_added = added
+        run_word = await self.regs.read(regs.THR_RUN)
+        self.expect(run_word & 3 == 2 and run_word & regs.THR_THROTTLED,
+                    f"THR_RUN {run_word:#x}, expected level 2 and throttled")
+        result.thr_run = run_word
+        plan = self.plan(run, sessions, result, start_edge)
+        report = type("Report", (), {"errors": []})()
+        await self.check_results(plan, report, "sensor clock")
+        self.progress(f"sensor clock: period lengths {lengths}, {seen} cycles added before "
+                      "the filler load's last period")
+
+    def shift_periods(self, start_edge, idle_edge):
+        """Lengths of the shift periods of every load: pulse to pulse with cut_se high, and
+        the last pulse to the fall of cut_se that begins the window. The filler load ends
+        at the stop, after the tail, so its last period is left out."""
+        se_log = self.env.cut["cut_se"]
+        pulses = self.env.cut.pulses(0, start_edge, idle_edge)
+        shifts = [edge for edge in pulses if se_log.before_edge(edge) & 1]
+        falls = [t // edge_time(1) for t, old, new in
+                 se_log.changes(edge_time(start_edge), edge_time(idle_edge))
+                 if old & 1 and not new & 1]
+        loads = []
+        for w0 in falls:
+            load = [edge for edge in shifts if edge < w0 and (not loads or edge > loads[-1][-1])]
+            if load:
+                loads.append(load + [w0])
+        if loads:
+            loads[-1] = loads[-1][:-1]
+        return [[b - a for a, b in zip(load, load[1:])] for load in loads]
