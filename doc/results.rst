@@ -622,14 +622,16 @@ Missed targets and coverage
 Shift throttling
 ----------------
 
-* Every group of ``dv/top/test_throttle.py`` fails on the present RTL and is marked as an
-  expected failure, because the shift controller and the sequencer do not throttle yet.
+* Every group of ``dv/top/test_throttle.py`` but ``throttle_topup`` fails on the present
+  RTL and is marked as an expected failure, because the shift controller and the
+  sequencer do not throttle yet.
   The runs see no wait cycles, no thermal abort and no codes 29 to 31, and ``THR_RUN``
   stays 0. The ``THR_STATUS`` reads and the unthrottled runs of these groups match the
   model.
 * The top-level throttle tests do not yet cover the TAP reset in a held period, a run of
-  one domain, a top-up session at level 3, a stream run that throttles, or the first APB
-  and TAP access after each reset with throttling on.
+  one domain, a stream run that throttles, or the first APB and TAP access after each
+  reset with throttling on. ``throttle_topup`` passes on the present RTL only because
+  nothing throttles yet, and it becomes a real check once the controllers do.
 * The exact-cycle tests take the ABORT key and the timeout as pending at one of two
   edges, because the edge that accepts START or the key is not observed at the ports.
   The test takes the edge whose schedule gives the observed stop.

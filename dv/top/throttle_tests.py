@@ -8,6 +8,7 @@ from dv.model import config_check, regs, throttle, timeline
 from dv.model.regs import Globals, ThrottleConfig
 from dv.top.run_check import RunChecker, SessionPlan
 from dv.top.tb_env import HALF_PERIOD_PS, current_cycle, edge_time, wait_cycles, wait_until
+from dv.top import top_tests
 from dv.top.top_tests import SIM_TIMEOUT_MS, BdfTest
 
 # Thresholds well inside every TEMP_WIDTH from 6 bits
@@ -233,9 +234,15 @@ class ThrottleTest(BdfTest):
                         f"{label}: THR_RUN level {run_word & 3}, expected {low} to {high}")
             result.thr_run = schedule.thr_run(run_word & 3)
         await self.check_results(plan, report, label)
+        await self.read_counters()
         self.progress(f"{label}: START at {start_edge}, stop at {report.stop_edge}, "
                       f"{schedule.added} cycles added, {len(report.errors)} timeline errors")
         return schedule, result
+
+    async def read_counters(self):
+        """Read THR_RUN and THR_ADDED while idle, where the scoreboard compares them."""
+        for address in (regs.THR_RUN, regs.THR_ADDED):
+            await self.regs.read(address)
 
     def observed_stop(self, start_edge, idle_edge):
         """Edge at which every cut_se fell last, None if they never did."""
@@ -421,6 +428,7 @@ class ThrottleCheckTest(ThrottleTest):
         await self.wait_idle(self.run_cycles(run, sessions))
         plan = self.plan(run, sessions, result, start_edge, entered=False)
         await self.finish(plan, label)
+        await self.read_counters()
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
     async def scenario(self):
@@ -507,6 +515,7 @@ class ThrottleSensorClockTest(ThrottleTest):
         plan = self.plan(run, sessions, result, start_edge)
         report = type("Report", (), {"errors": []})()
         await self.check_results(plan, report, "sensor clock")
+        await self.read_counters()
         self.progress(f"sensor clock: period lengths {lengths}, {seen} cycles added before "
                       "the filler load's last period")
 
@@ -528,3 +537,27 @@ class ThrottleSensorClockTest(ThrottleTest):
         if loads:
             loads[-1] = loads[-1][:-1]
         return [[b - a for a, b in zip(load, load[1:])] for load in loads]
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ThrottleTopUpTest(ThrottleTest, top_tests.TopUpTest):
+    """A top-up run at level 3, which throttling must leave at full rate, and a BIST run at
+    level 3 with throttling off."""
+
+    async def scenario(self):
+        await self.configure(BASE_CONFIG)
+        await self.settle(CODE_OF_LEVEL[3])
+        run, _ = self.run_config(div_sel=0, patterns=2)
+        await self.run_topup(run, [self.topup_case(2)], "top-up at level 3")
+        await self.read_counters()
+
+        # Level 3 with the enable clear
+        await self.configure(ThrottleConfig(**{**BASE_CONFIG.__dict__, "enable": 0}))
+        await self.check_status("level 3, throttling off")
+        run, sessions = self.run_config(div_sel=0, patterns=2)
+        await self.with_goldens_and_run(run, sessions, "level 3, throttling off")
+
+    async def with_goldens_and_run(self, run, sessions, label):
+        self.with_goldens(run, sessions)
+        await self.run_and_check(run, sessions, label)
+        await self.read_counters()
