@@ -18,6 +18,7 @@ CODE_CRITICAL = 45
 BASE_CONFIG = ThrottleConfig(enable=1, gap_1=3, gap_2=7, th_1=TH_1, th_2=TH_2, th_3=TH_3,
                              th_crit=TH_CRIT, hyst=HYST, supply_level=2, supply_hold=20)
 FIRST_CONVERSION_GAP = 12
+TIMEOUT_UNIT = 1024
 
 
 class ThrottleChecker(RunChecker):
@@ -278,7 +279,7 @@ class ThrottleLevelTest(ThrottleTest):
                 self.expect(periods == {run.div + BASE_CONFIG.gap(level)},
                             f"level {level}: periods {sorted(periods)}")
 
-            # Hold at level 3 and release inside load 1
+            # Hold load 0 at level 3 and release it at a known edge
             await self.settle(CODE_OF_LEVEL[3])
 
             async def release(start_edge):
@@ -362,7 +363,7 @@ class ThrottleAbortTest(ThrottleTest):
         spacing = await self.spacing_of(run, sessions, "aborts")
         line = self.timelines(run, sessions)[0]
 
-        # Critical code while load 1 holds at level 3
+        # Critical code while a load holds at level 3
         await self.settle(CODE_OF_LEVEL[1])
 
         async def critical(start_edge):
@@ -394,7 +395,7 @@ class ThrottleAbortTest(ThrottleTest):
                                                 irq_en=regs.STICKY_TIMEOUT)
         await self.throttled_run(timed, timed_sessions, spacing, "timeout in a held period",
                                  source="timeout",
-                                 pending=lambda start: [start - 1 + throttle.AGE_UNIT + d
+                                 pending=lambda start: [start - 1 + TIMEOUT_UNIT + d
                                                         for d in (0, 1)])
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
 
