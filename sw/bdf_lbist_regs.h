@@ -18,6 +18,7 @@
 #define BDF_PARAM2       0x000Cu
 #define BDF_PARAM3       0x0010u
 #define BDF_PARAM4       0x0014u
+#define BDF_PARAM5       0x0018u
 #define BDF_CTRL         0x0020u
 #define BDF_RUN_CFG      0x0024u
 #define BDF_STATUS       0x0028u
@@ -44,6 +45,7 @@
 #define BDF_MEM_BASE         0x6000u
 #define BDF_MEM_STRIDE       0x0020u
 #define BDF_STREAM_BASE      0x7000u
+#define BDF_THR_BASE         0x7400u
 
 /* Window entries */
 #define BDF_SESSION_ADDR(s, offset) (BDF_SESSION_BASE + (s) * BDF_SESSION_STRIDE + (offset))
@@ -104,7 +106,7 @@
 #define BDF_KEY_START 0x53545254u
 #define BDF_KEY_ABORT 0x41425254u
 
-/* PARAM0 to PARAM4 fields */
+/* PARAM0 to PARAM5 fields */
 #define BDF_PARAM0_NUM_CHAINS_SHIFT    0u
 #define BDF_PARAM0_NUM_CHAINS_MASK     0x0000FFFFu
 #define BDF_PARAM0_NUM_CHANNELS_SHIFT  16u
@@ -137,6 +139,8 @@
 #define BDF_PARAM4_SSN_WIDTH_MASK         0x3F000000u
 #define BDF_PARAM4_ADDR_WIDTH_SHIFT       BDF_PARAM4_MBIST_ADDR_WIDTH_SHIFT
 #define BDF_PARAM4_PIPE_SHIFT             BDF_PARAM4_MBIST_PIPE_SHIFT
+#define BDF_PARAM5_TEMP_WIDTH_SHIFT       0u
+#define BDF_PARAM5_TEMP_WIDTH_MASK        0x0000001Fu
 
 /* STATUS fields */
 #define BDF_STATUS_BUSY_BIT        0u
@@ -185,7 +189,9 @@
 #define BDF_STICKY_MEM_REPAIRED          (1u << BDF_STICKY_MEM_REPAIRED_BIT)
 #define BDF_STICKY_STREAM_ERROR_BIT      7u
 #define BDF_STICKY_STREAM_ERROR          (1u << BDF_STICKY_STREAM_ERROR_BIT)
-#define BDF_STICKY_WIDTH                 8u
+#define BDF_STICKY_THERMAL_BIT           8u
+#define BDF_STICKY_THERMAL               (1u << BDF_STICKY_THERMAL_BIT)
+#define BDF_STICKY_WIDTH                 9u
 #define BDF_STICKY_MASK                  ((1u << BDF_STICKY_WIDTH) - 1u)
 
 /* ERROR_INFO fields */
@@ -226,6 +232,9 @@
 #define BDF_CFG_ERR_SCOPE_MODE       26u
 #define BDF_CFG_ERR_SCOPE_SET        27u
 #define BDF_CFG_ERR_SCOPE_TEST_POINT 28u
+#define BDF_CFG_ERR_THR_CRITICAL     29u
+#define BDF_CFG_ERR_THR_STALE        30u
+#define BDF_CFG_ERR_THR_TIMEOUT      31u
 
 /* Abort sources in ERROR_INFO */
 #define BDF_ABORT_SRC_NONE      0u
@@ -233,6 +242,7 @@
 #define BDF_ABORT_SRC_TAP_RESET 2u
 #define BDF_ABORT_SRC_TIMEOUT   3u
 #define BDF_ABORT_SRC_STREAM    4u
+#define BDF_ABORT_SRC_THERMAL   5u
 
 /* RUN_CFG fields */
 #define BDF_RUN_SESSIONS_SHIFT 0u
@@ -372,5 +382,74 @@
 #define BDF_STREAM_NODE_ON     (1u << BDF_STREAM_NODE_ON_BIT)
 #define BDF_STREAM_COUNT_WIDTH 24u
 #define BDF_STREAM_COUNT_MASK  ((1u << BDF_STREAM_COUNT_WIDTH) - 1u)
+
+/* Throttle registers */
+#define BDF_THR_CTRL     0x7400u
+#define BDF_THR_TH_LOW   0x7404u
+#define BDF_THR_TH_HIGH  0x7408u
+#define BDF_THR_HOLD     0x740Cu
+#define BDF_THR_STATUS   0x7410u
+#define BDF_THR_RUN      0x7414u
+#define BDF_THR_ADDED    0x7418u
+#define BDF_THR_WORDS    7u
+
+/* THR_CTRL fields, TEMP_MAX_AGE in units of BDF_THR_AGE_UNIT_CYCLES */
+#define BDF_THR_ENABLE_BIT         0u
+#define BDF_THR_ENABLE             (1u << BDF_THR_ENABLE_BIT)
+#define BDF_THR_SUPPLY_LEVEL_SHIFT 4u
+#define BDF_THR_SUPPLY_LEVEL_MASK  (0x3u << BDF_THR_SUPPLY_LEVEL_SHIFT)
+#define BDF_THR_GAP_1_SHIFT        8u
+#define BDF_THR_GAP_1_MASK         (0xFFu << BDF_THR_GAP_1_SHIFT)
+#define BDF_THR_GAP_2_SHIFT        16u
+#define BDF_THR_GAP_2_MASK         (0xFFu << BDF_THR_GAP_2_SHIFT)
+#define BDF_THR_MAX_AGE_SHIFT      24u
+#define BDF_THR_MAX_AGE_MASK       (0xFFu << BDF_THR_MAX_AGE_SHIFT)
+#define BDF_THR_AGE_UNIT_CYCLES    1024u
+
+/* Temperature fields, of which the low TEMP_WIDTH bits are held */
+#define BDF_THR_TEMP_FIELD_WIDTH 16u
+#define BDF_THR_TEMP_FIELD_MASK  ((1u << BDF_THR_TEMP_FIELD_WIDTH) - 1u)
+#define BDF_THR_TH_1_SHIFT       0u
+#define BDF_THR_TH_1_MASK        (BDF_THR_TEMP_FIELD_MASK << BDF_THR_TH_1_SHIFT)
+#define BDF_THR_TH_2_SHIFT       16u
+#define BDF_THR_TH_2_MASK        (BDF_THR_TEMP_FIELD_MASK << BDF_THR_TH_2_SHIFT)
+#define BDF_THR_TH_3_SHIFT       0u
+#define BDF_THR_TH_3_MASK        (BDF_THR_TEMP_FIELD_MASK << BDF_THR_TH_3_SHIFT)
+#define BDF_THR_TH_CRIT_SHIFT    16u
+#define BDF_THR_TH_CRIT_MASK     (BDF_THR_TEMP_FIELD_MASK << BDF_THR_TH_CRIT_SHIFT)
+#define BDF_THR_HYST_SHIFT       0u
+#define BDF_THR_HYST_MASK        (BDF_THR_TEMP_FIELD_MASK << BDF_THR_HYST_SHIFT)
+
+/* THR_HOLD supply field, in cycles */
+#define BDF_THR_SUPPLY_HOLD_SHIFT 16u
+#define BDF_THR_SUPPLY_HOLD_MASK  (0xFFFFu << BDF_THR_SUPPLY_HOLD_SHIFT)
+
+/* THR_STATUS fields */
+#define BDF_THR_CODE_SHIFT      0u
+#define BDF_THR_CODE_MASK       (BDF_THR_TEMP_FIELD_MASK << BDF_THR_CODE_SHIFT)
+#define BDF_THR_FLAGS_SHIFT     16u
+#define BDF_THR_FLAGS_MASK      (0x7u << BDF_THR_FLAGS_SHIFT)
+#define BDF_THR_CRITICAL_BIT    19u
+#define BDF_THR_CRITICAL        (1u << BDF_THR_CRITICAL_BIT)
+#define BDF_THR_WARN_BIT        20u
+#define BDF_THR_WARN            (1u << BDF_THR_WARN_BIT)
+#define BDF_THR_SUPPLY_ON_BIT   21u
+#define BDF_THR_SUPPLY_ON       (1u << BDF_THR_SUPPLY_ON_BIT)
+#define BDF_THR_VALID_BIT       22u
+#define BDF_THR_VALID           (1u << BDF_THR_VALID_BIT)
+#define BDF_THR_STALE_BIT       23u
+#define BDF_THR_STALE           (1u << BDF_THR_STALE_BIT)
+#define BDF_THR_LEVEL_SHIFT     24u
+#define BDF_THR_LEVEL_MASK      (0x3u << BDF_THR_LEVEL_SHIFT)
+#define BDF_THR_CRIT_REQ_BIT    27u
+#define BDF_THR_CRIT_REQ        (1u << BDF_THR_CRIT_REQ_BIT)
+#define BDF_THR_LEVEL_HOLD      3u
+
+/* THR_RUN fields and the added cycle count */
+#define BDF_THR_MAX_LEVEL_SHIFT 0u
+#define BDF_THR_MAX_LEVEL_MASK  (0x3u << BDF_THR_MAX_LEVEL_SHIFT)
+#define BDF_THR_THROTTLED_BIT   8u
+#define BDF_THR_THROTTLED       (1u << BDF_THR_THROTTLED_BIT)
+#define BDF_THR_ADDED_MASK      0xFFFFFFFFu
 
 #endif

@@ -16,6 +16,13 @@ INTERFACE = REPO_ROOT / "doc" / "interface.rst"
 # Encodings of bdf_defs.vh that software sees
 DEFS_PREFIXES = ("MODE_", "DIV_SEL_", "FILL_", "CFG_", "SEQ_")
 
+# Throttle constants of bdf_defs.vh that software sees, as values or as field masks
+DEFS_VALUES = ("THR_AGE_UNIT_CYCLES", "THR_LEVEL_HOLD")
+DEFS_MASKS = {"THR_ADDED_WIDTH": "THR_ADDED"}
+
+# Temperature fields of the throttle window, each RM_THR_TEMP_FIELD_WIDTH bits wide
+TEMP_FIELDS = ("THR_TH_1", "THR_TH_2", "THR_TH_3", "THR_TH_CRIT", "THR_HYST", "THR_CODE")
+
 # Limits of the address windows, the largest build the map allows
 MAX_SESSIONS = 8
 MAX_SEEDS = 64
@@ -83,7 +90,7 @@ def parse_param_fields(path):
         fields[register] = (int(address, 16),
                             [(int(lo), int(hi), name) for hi, lo, name in entries])
     found = sorted(fields)
-    assert found == ["PARAM0", "PARAM1", "PARAM2", "PARAM3", "PARAM4"], \
+    assert found == ["PARAM0", "PARAM1", "PARAM2", "PARAM3", "PARAM4", "PARAM5"], \
         f"PARAM rows found: {found}"
     return fields
 
@@ -130,8 +137,13 @@ def expected_objects(regmap, defs, params):
         else:
             required[f"BDF_{stem}"] = value
     for name, value in defs.items():
-        if name.startswith(DEFS_PREFIXES):
+        if name.startswith(DEFS_PREFIXES) or name in DEFS_VALUES:
             required[f"BDF_{name}"] = value
+        if name in DEFS_MASKS:
+            required[f"BDF_{DEFS_MASKS[name]}_MASK"] = mask(value)
+    for field in TEMP_FIELDS:
+        required[f"BDF_{field}_MASK"] = mask(regmap["RM_THR_TEMP_FIELD_WIDTH"],
+                                             regmap[f"RM_{field}_LSB"])
     for register, (address, fields) in params.items():
         assert regmap[f"RM_{register}"] == address, \
             f"{register} address differs from the specification"
@@ -319,7 +331,7 @@ def test_comparison_detects_each_change(sources, header_values):
 SPEC_FIELDS = {
     "STICKY": ["BDF_STICKY_DONE", "BDF_STICKY_FAIL", "BDF_STICKY_ABORTED", "BDF_STICKY_TIMEOUT",
                "BDF_STICKY_CONFIG_ERROR", "BDF_STICKY_HANDSHAKE_TIMEOUT",
-               "BDF_STICKY_MEM_REPAIRED", "BDF_STICKY_STREAM_ERROR"],
+               "BDF_STICKY_MEM_REPAIRED", "BDF_STICKY_STREAM_ERROR", "BDF_STICKY_THERMAL"],
     "IRQ_EN": ["BDF_STICKY_MASK"],
     "ERROR_INFO": ["BDF_ERROR_CODE_MASK", "BDF_ERROR_SESSION_MASK", "BDF_ABORT_SOURCE_MASK"],
     "STREAM_CTRL": ["BDF_STREAM_SOURCE", "BDF_STREAM_NODE_EN"],
@@ -328,6 +340,16 @@ SPEC_FIELDS = {
     "STREAM_STATUS": ["BDF_STREAM_OVERRUN", "BDF_STREAM_IN_STEP", "BDF_STREAM_NODE_ON"],
     "STREAM_RX_COUNT": ["BDF_STREAM_COUNT_MASK"],
     "STREAM_TX_COUNT": ["BDF_STREAM_COUNT_MASK"],
+    "THR_CTRL": ["BDF_THR_ENABLE", "BDF_THR_SUPPLY_LEVEL_MASK", "BDF_THR_GAP_1_MASK",
+                 "BDF_THR_GAP_2_MASK", "BDF_THR_MAX_AGE_MASK"],
+    "THR_TH_LOW": ["BDF_THR_TH_1_MASK", "BDF_THR_TH_2_MASK"],
+    "THR_TH_HIGH": ["BDF_THR_TH_3_MASK", "BDF_THR_TH_CRIT_MASK"],
+    "THR_HOLD": ["BDF_THR_HYST_MASK", "BDF_THR_SUPPLY_HOLD_MASK"],
+    "THR_STATUS": ["BDF_THR_CODE_MASK", "BDF_THR_FLAGS_MASK", "BDF_THR_CRITICAL", "BDF_THR_WARN",
+                   "BDF_THR_SUPPLY_ON", "BDF_THR_VALID", "BDF_THR_STALE", "BDF_THR_LEVEL_MASK",
+                   "BDF_THR_CRIT_REQ"],
+    "THR_RUN": ["BDF_THR_MAX_LEVEL_MASK", "BDF_THR_THROTTLED"],
+    "THR_ADDED": ["BDF_THR_ADDED_MASK"],
 }
 BIT_RANGE = re.compile(r"\[(\d+)(?::(\d+))?\]")
 
