@@ -21,7 +21,11 @@ from dv.top.builds import BUILDS, STREAM_BUILDS, STREAM_TOPLEVEL, TOPLEVEL  # no
 TARGET_PERCENT = 90.0
 EXCLUSIONS = REPO_ROOT / "dv" / "cover" / "exclusions"
 COVER_POINTS = REPO_ROOT / "dv" / "cover" / "cover_points"
-UNIT_TESTS = sorted((REPO_ROOT / "dv" / "units").glob("*/test_*.py"))
+
+# Unit bench test files, leaving out the tests of a bench's Python reference, which simulate
+# nothing and so write no coverage data
+UNIT_TESTS = sorted(path for path in (REPO_ROOT / "dv" / "units").glob("*/test_*.py")
+                    if "run_cocotb(" in path.read_text())
 HEADER = "# SystemC::Coverage-3"
 CODE_TYPES = ("line", "branch")
 KIND_NAMES = {"line": "lines", "branch": "branches"}

@@ -351,9 +351,44 @@ async def run_counters(dut):
     bench.expect(bench.value_at("added", edge) == 0 and bench.value_at("max_level", edge) == 0,
                  "START did not clear the counters")
     await bench.idle(4)
-    progress(f"THR_ADDED saturates at {ADDED_MAX:#x}, 2**32 wait cycles after START, which no "
-             "simulation here reaches")
     bench.finish("run counters")
+
+
+@cocotb.test()
+async def added_saturation(dut):
+    """THR_ADDED up to 0xFFFFFFFF and held there, and cleared by START from there. The counter
+    is loaded a few counts short of its end, because no simulation reaches 2**32 wait cycles."""
+    bench = ThrottleBench(dut, SEED + 8)
+    await bench.start()
+    top = bench.top
+    await bench.configure(enable=1, th_1=top // 4, th_2=top // 2, th_3=top - 8, th_crit=top)
+    await bench.convert(top // 4)
+    await bench.idle(4)
+
+    # Count up to the end of the counter in a throttled run
+    await bench.tick(run_start=1)
+    bench.in_run = True
+    await bench.tick(thr_run=1)
+    bench.load_added(ADDED_MAX - 6)
+    await bench.idle(4, thr_run=1, wait=1)
+    await bench.idle(2, thr_run=1, wait=0)
+    await bench.idle(10, thr_run=1, wait=1)
+    edges = [edge for edge in range(bench.cycle - 16, bench.cycle + 1)
+             if bench.value_at("added", edge) == ADDED_MAX]
+    bench.expect(len(edges) == 9 and edges[-1] == bench.cycle,
+                 f"THR_ADDED at {ADDED_MAX:#x} after edges {edges}, expected the last 9")
+    await bench.idle(2, thr_run=0, wait=0)
+    bench.in_run = False
+    progress(f"TEMP_WIDTH {bench.width}: THR_ADDED held at {ADDED_MAX:#x}")
+
+    # START clears the saturated counter
+    edge = bench.cycle + 1
+    await bench.tick(run_start=1)
+    bench.expect(bench.value_at("added", edge - 1) == ADDED_MAX
+                 and bench.value_at("added", edge) == 0,
+                 "START did not clear the saturated THR_ADDED")
+    await bench.idle(3)
+    bench.finish("THR_ADDED saturation")
 
 
 @cocotb.test()

@@ -176,6 +176,11 @@ class ThrottleBench:
         return {"enable": 1, "supply_level": 3, "max_age": 0xFF, "supply_hold": 0xFFFF}.get(
             name, 0xFFFFFFFF)
 
+    def load_added(self, value):
+        """Load THR_ADDED of the unit and of the reference, at a falling edge."""
+        self.dut.u_throttle.thr_added_q.value = value
+        self.ref.state.added = value
+
     # Reset
 
     async def reset_pulse(self, cycles, offset_ns, toggle=None, warn=None):
