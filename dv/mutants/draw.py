@@ -34,6 +34,7 @@ UNIT_TESTS = [
     (r"bdf_mbist_collar|bdf_mbist_bira|bdf_mbist_bit_count|bdf_mbist_bit_index",
      "dv/units/mbist_collar"),
     (r"bdf_mbist_ctrl", "dv/units/mbist_ctrl"),
+    (r"bdf_throttle", "dv/units/throttle/test_bdf_throttle.py"),
     (r"bdf_regfile_mem", "dv/top/test_mbist.py dv/top/test_mbist_resets.py"),
     (r".*", "dv/top"),
 ]
@@ -364,6 +365,8 @@ def random_source(folder):
 
 
 def shuffle(items, source):
+    if not items:
+        return []
     result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
                             capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
@@ -465,6 +468,15 @@ def main():
             counts[name] += 1
             wanted.append(name)
         wanted = {name: wanted.count(name) for name in order}
+
+        # Give the rows of a class that has too few candidate lines to the other class
+        for name, other in (("control", "data"), ("data", "control")):
+            short = wanted[name] - len(order[name])
+            if short > 0:
+                print(f"draw: {len(order[name])} {name} lines for {wanted[name]} rows, "
+                      f"{short} rows go to {other}")
+                wanted[name] -= short
+                wanted[other] += short
     else:
         wanted = {name: PER_CLASS for name in order}
 
