@@ -7,12 +7,13 @@ one-line fault in one RTL unit, given as the old and the new text of one line, t
 with the test that must catch it. A row is only ever applied to a copy of the sources in
 the build folder. The product has no switch, define or parameter that enables a mutant.
 
-The table holds 60 rows, 30 in control logic and 30 in data logic. The first draw gave
+The table holds 65 rows, 35 in control logic and 30 in data logic. The first draw gave
 30 rows over the logic BIST units. A second draw appended 10 rows over the memory BIST
 units, a third 10 rows over the streaming units (``bdf_ssn_node``,
 ``bdf_async_fifo``, ``bdf_ssn_link``, ``bdf_ssn`` and ``bdf_regfile_stream``), and a
 fourth 10 rows over the units of the run of one domain (``bdf_seq``, ``bdf_seq_check``,
-``bdf_occ``, ``bdf_shift_ctrl`` and ``bdf_xmask``, see `Drawing the table`_). A row
+``bdf_occ``, ``bdf_shift_ctrl`` and ``bdf_xmask``, see `Drawing the table`_). A fifth
+draw appended 5 rows over the throttle unit ``bdf_throttle``. A row
 leaves the table only if it no longer builds or its line is gone, and later draws only
 append rows.
 
@@ -119,7 +120,9 @@ Drawing the table
 
 ``dv/mutants/draw.py`` draws the rows once. It reads every unit ``rtl/bdf_*.v`` except
 the top and skips ``rtl/tech`` and ``rtl/include``. With ``--files`` it reads only the
-unit files named. A candidate line holds logic: a continuous or procedural assignment, a
+unit files named, and with ``--lines`` only the lines whose code matches the given
+regular expression, which picks the lines that a feature added to a unit shared with
+other features. A candidate line holds logic: a continuous or procedural assignment, a
 condition or a case item. Declarations, parameters, comments, module headers, instance
 connections, loop headers, generate conditions, the reset test ``if (!rst_n)`` and the
 sinks named ``unused*`` are skipped, as is every line that no operator below applies to.
@@ -207,10 +210,12 @@ configuration. The files of the memory collar (those in ``rtl/bdf_mbist_collar.f
 not part of the block, so a row in one of them is linted with ``make lint-collar`` in the
 copy instead, which runs Verilator and slang at both ends of the collar's parameter
 ranges. A row that fails is dropped and the next line of the shuffle is taken. None of
-the 60 rows failed.
+the 65 rows failed.
 
 You append rows with ``python3 dv/mutants/draw.py --add N``. The new rows go to the class
 with fewer rows first and never reuse a line or the text of a line already in the table.
+If the files drawn from hold fewer candidate lines of a class than it would get, its
+remaining rows go to the other class.
 A new row starts as ``pending`` with its unit's tests and its ``occurrence`` counted in
 the file it was drawn from, and changes to ``ci`` or ``survived`` after its first run.
 The ``occurrence`` of the 30 rows of the first draw was counted in the files of the
@@ -231,6 +236,8 @@ commit that added the table, where every drawn line still held its old text.
      - ``dv/units/mbist_collar``
    * - ``bdf_mbist_ctrl``
      - ``dv/units/mbist_ctrl``
+   * - ``bdf_throttle``
+     - ``dv/units/throttle/test_bdf_throttle.py``
    * - ``bdf_regfile_mem``
      - ``dv/top/test_mbist.py`` and ``dv/top/test_mbist_resets.py``
    * - every other unit
@@ -256,6 +263,15 @@ The rows M51 to M60 were drawn over the units of the run of one domain with::
 The five files held 476 candidate lines, 470 in control and 6 in data logic, and the
 draw took five rows of each class. The table was committed with the ten rows as
 ``pending`` before any of them was run.
+
+The rows M61 to M65 were drawn over the throttle unit with::
+
+   python3 dv/mutants/draw.py --add 5 --files rtl/bdf_throttle.v
+
+The file held 41 candidate lines, all in control logic, because every line of the unit
+that an operator applies to holds a comparison, a logical operator or an addition, or
+drives a one-bit signal. The two data rows that the balance asked for therefore went to
+control. The unit bench at ``TEMP_WIDTH`` 6 kills each of the five rows.
 
 Chosen faults
 =============
