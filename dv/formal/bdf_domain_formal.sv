@@ -100,6 +100,8 @@ module bdf_domain_formal (
 
   // Design under proof
   logic seq_rst_req;
+  logic [3:0] seq_state;
+  logic [2:0] seq_session;
   logic seq_scope;
   logic [2:0] seq_scope_domain;
   logic [NUM_DOMAINS-1:0] seq_domain_run;
@@ -206,8 +208,8 @@ module bdf_domain_formal (
       .seq_test_mode(),
       .seq_tap_started(),
       .seq_rst_req(seq_rst_req),
-      .seq_state(),
-      .seq_session(),
+      .seq_state(seq_state),
+      .seq_session(seq_session),
       .seq_pattern(),
       .seq_sess_sel(seq_sess_sel),
       .seq_seed_index(),
@@ -351,6 +353,49 @@ module bdf_domain_formal (
   wire [NUM_DOMAINS-1:0] occ_enable = u_occ.occ_enable_q;
   wire [NUM_DOMAINS-1:0] occ_capture_hit = u_occ.occ_capture_hit;
 
+  // Steps of the sequencer's SETUP state
+  localparam [2:0] SETUP_SELECT = 3'd0;
+  localparam [2:0] SETUP_LATCH = 3'd2;
+  localparam [2:0] SETUP_START = 3'd6;
+  localparam [2:0] SETUP_RERUN = 3'd7;
+
+  wire [2:0] seq_step = u_seq.step_q;
+  wire [3:0] seq_run_sessions = u_seq.run_sessions_q;
+  wire [2:0] shift_state = u_shift_ctrl.shift_state_q;
+  wire [NUM_DOMAINS-1:0] scope_set = NUM_DOMAINS'(1) << seq_scope_domain;
+
+  // Test points of the run's domain
+  logic [NUM_TP_CTRL-1:0] tp_ctrl_inside;
+  logic [NUM_TP_OBS-1:0] tp_obs_inside;
+
+  always_comb begin
+    for (int point = 0; point < NUM_TP_CTRL; point++) begin
+      tp_ctrl_inside[point] = TP_CTRL_DOMAIN[3*point+:3] == seq_scope_domain;
+    end
+    for (int point = 0; point < NUM_TP_OBS; point++) begin
+      tp_obs_inside[point] = TP_OBS_DOMAIN[3*point+:3] == seq_scope_domain;
+    end
+  end
+
+  // Sessions that the configuration check passes in a run of one domain
+  logic [NUM_SESSIONS-1:0] session_fits;
+  logic [NUM_SESSIONS-1:0] session_in_run;
+
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      session_fits[session] = (cfg_mode[session] == MODE_BIST) &&
+          (cfg_domains[session] == (8'd1 << seq_scope_domain)) &&
+          ((cfg_tp_ctrl[session] & ~tp_ctrl_inside) == '0) &&
+          ((cfg_tp_obs[session] & ~tp_obs_inside) == '0);
+      session_in_run[session] = 4'(session) < seq_run_sessions;
+    end
+  end
+
+  wire seq_checked = seq_busy && (seq_state != SEQ_CHECK);
+  wire seq_in_session = (seq_state == SEQ_RUN) || (seq_state == SEQ_DRAIN);
+  wire seq_latched = seq_in_session ||
+      ((seq_state == SEQ_SETUP) && (seq_step > SETUP_LATCH) && (seq_step <= SETUP_START));
+
   // Keep the runs short
   // Patterns, reseed and checkpoint intervals are 0 to 3 and the X slice list, the mask seed
   // and the timeout are zero, because their counters only slow the proof down and the
@@ -370,6 +415,7 @@ module bdf_domain_formal (
   // Fourth invariant
   always @(posedge clk) begin
     if (rst_n) begin
+`ifdef SCOPE
       // The scope covers the whole run, from the START edge to idle
       if (seq_busy && cfg_run_scope) begin
         assert (seq_scope && seq_scope_domain == cfg_run_domain);
@@ -377,15 +423,31 @@ module bdf_domain_formal (
 
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         if (seq_scope && seq_scope_domain != 3'(domain)) begin
-          assert (occ_enable[domain]);
-          assert (!occ_capture_hit[domain]);
-          assert (!cut_se[domain]);
           assert (!seq_domain_test[domain]);
           assert (!seq_iso[domain]);
           assert (!seq_rst_domains[domain]);
         end
       end
+`endif
 
+`ifdef CLOCK
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        if (seq_scope && seq_scope_domain != 3'(domain)) begin
+          assert (occ_enable[domain]);
+          assert (!occ_capture_hit[domain]);
+        end
+      end
+`endif
+
+`ifdef SCAN
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        if (seq_scope && seq_scope_domain != 3'(domain)) begin
+          assert (!cut_se[domain]);
+        end
+      end
+`endif
+
+`ifdef POINTS
       for (int point = 0; point < NUM_TP_CTRL; point++) begin
         if (seq_scope && TP_CTRL_DOMAIN[3*point+:3] != seq_scope_domain) begin
           assert (!cut_tp_ctrl_en[point]);
@@ -397,7 +459,50 @@ module bdf_domain_formal (
           assert (!cut_tp_obs_en[point]);
         end
       end
+`endif
     end
   end
+
+  // Session invariants
+  // These are proved along with the properties that need them, and they let abc pdr close
+  // the induction without learning the configuration check clause by clause.
+`ifdef SESSION_INVARIANTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Every session of a checked run of one domain passed the check
+      if (seq_scope && seq_checked) begin
+        assert ((session_fits | ~session_in_run) == '1);
+      end
+
+      // Set-up reads the session it counts, and never a re-run target
+      if (seq_scope && (seq_state == SEQ_SETUP || seq_in_session)) begin
+        assert (seq_sess_sel == seq_session);
+        assert (seq_step != SETUP_RERUN);
+        if (seq_state == SEQ_SETUP && seq_step == SETUP_SELECT) begin
+          assert (4'(seq_session) + 4'd1 < seq_run_sessions);
+        end else begin
+          assert (4'(seq_session) < seq_run_sessions);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef SHIFT_INVARIANTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // The shift controller runs only inside a session
+      if (!seq_in_session) begin
+        assert (shift_state == SHIFT_IDLE);
+        assert (!shift_capture_valid);
+      end
+
+      // A latched session holds the run's domain only
+      if (seq_scope && seq_latched) begin
+        assert (seq_domains == scope_set);
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -1,5 +1,5 @@
 [options]
-timeout 600
+timeout 120
 mode prove
 
 [engines]

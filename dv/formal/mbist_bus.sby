@@ -1,5 +1,5 @@
 [options]
-timeout 300
+timeout 60
 mode prove
 
 [engines]

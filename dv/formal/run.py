@@ -25,31 +25,56 @@ class Proof:
     name: str
     sby: str
     task: str
-    limit: int
     known_issue: str = ""
+
+    @property
+    def limit(self):
+        return sby_timeout(FORMAL_DIR / self.sby, self.task)
 
 
 # The longest proofs start first. Each limit is the proof's sby timeout, and the runner
 # allows a minute more for the tool flow. A proof with a known issue must keep failing, so
 # a pass is reported as an error as well as a time-out.
 PROOFS = [
-    Proof("domain", "domain.sby", "", 600),
-    Proof("lock", "lock.sby", "", 300),
-    Proof("async_fifo", "async_fifo.sby", "order", 600),
-    Proof("async_fifo_time", "async_fifo.sby", "time", 600),
-    Proof("bridge_answer", "bridge.sby", "answer", 600),
-    Proof("occ_pulses", "occ_pulses.sby", "", 300),
-    Proof("seq_response", "seq.sby", "response", 300),
-    Proof("seq_exit", "seq.sby", "exit", 300),
-    Proof("occ_gate", "occ_gate.sby", "", 60),
-    Proof("mask_misr", "mask_misr.sby", "", 60),
-    Proof("bridge_once", "bridge.sby", "once", 120),
-    Proof("bridge_access", "bridge.sby", "access", 120),
-    Proof("bridge_settle", "bridge.sby", "settle", 60),
-    Proof("regfile_answer", "answer.sby", "", 300),
-    Proof("mbist_bus", "mbist_bus.sby", "", 60),
-    Proof("bira", "bira.sby", "", 120),
+    Proof("async_fifo_time", "async_fifo.sby", "time"),
+    Proof("bridge_answer", "bridge.sby", "answer"),
+    Proof("occ_pulses", "occ_pulses.sby", ""),
+    Proof("async_fifo", "async_fifo.sby", "order"),
+    Proof("lock", "lock.sby", ""),
+    Proof("seq_exit", "seq.sby", "exit"),
+    Proof("domain_clock", "domain.sby", "clock"),
+    Proof("bridge_access", "bridge.sby", "access"),
+    Proof("seq_response", "seq.sby", "response"),
+    Proof("domain_points", "domain.sby", "points"),
+    Proof("domain_scan", "domain.sby", "scan"),
+    Proof("domain_scope", "domain.sby", "scope"),
+    Proof("mbist_bus", "mbist_bus.sby", ""),
+    Proof("regfile_answer", "answer.sby", ""),
+    Proof("bridge_settle", "bridge.sby", "settle"),
+    Proof("occ_gate", "occ_gate.sby", ""),
+    Proof("mask_misr", "mask_misr.sby", ""),
+    Proof("bridge_once", "bridge.sby", "once"),
+    Proof("bira", "bira.sby", ""),
 ]
+
+
+def sby_timeout(path, task):
+    """Time limit in seconds of one task in an sby file's options."""
+    section = ""
+    found = None
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line.startswith("["):
+            section = line
+            continue
+        if section != "[options]":
+            continue
+        match = re.fullmatch(r"(?:(\w+):\s*)?timeout\s+(\d+)", line)
+        if match and match.group(1) in (None, task):
+            found = int(match.group(2))
+    if found is None:
+        sys.exit(f"[formal] no timeout for task '{task}' in {path.name}")
+    return found
 
 
 def read_csv(path):
@@ -92,24 +117,29 @@ def prove(proofs, root, jobs):
     print(f"[formal] {len(proofs)} proofs, {jobs} at a time, in {root}", flush=True)
 
     def one(proof):
-        print(f"[formal] {proof.name} started", flush=True)
+        print(f"[formal] {proof.name} started, limit {proof.limit} s", flush=True)
         status, seconds = run_proof(proof, REPO_ROOT, root / proof.name)
-        print(f"[formal] {proof.name} {status} in {seconds:.0f} s", flush=True)
+        print(f"[formal] {proof.name} {status} in {seconds:.0f} s of {proof.limit} s", flush=True)
         return proof, status, seconds
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(one, proofs))
 
-    print(f"\n{'proof':14} {'result':12} {'time':>6}  known issue")
+    print(f"\n{'proof':16} {'result':16} {'time':>6} {'limit':>6}  note")
     failed = []
     for proof, status, seconds in results:
         expected = "FAIL" if proof.known_issue else "PASS"
         result = "known issue" if proof.known_issue and status == "FAIL" else status
+        note = proof.known_issue
         if status != expected:
             failed.append(proof.name)
             if proof.known_issue and status == "PASS":
                 result = "PASS, unexpected"
-        print(f"{proof.name:14} {result:12} {seconds:5.0f}s  {proof.known_issue}")
+
+        # Flag a pass that leaves less than two thirds of its limit spare
+        elif seconds > proof.limit / 3:
+            note = note or "over a third of its limit"
+        print(f"{proof.name:16} {result:16} {seconds:5.0f}s {proof.limit:5d}s  {note}")
     return failed
 
 
@@ -148,15 +178,16 @@ def faults(rows, root, jobs):
         print(f"[formal] {row['id']} on {row['file']} against {proof.name}", flush=True)
         status, seconds = run_proof(proof, folder, folder / "run")
         where = failed_check(folder / "run")
-        print(f"[formal] {row['id']} {status} in {seconds:.0f} s {where}", flush=True)
+        print(f"[formal] {row['id']} {status} in {seconds:.0f} s of {proof.limit} s {where}",
+              flush=True)
         return row, status, seconds, where
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(one, rows))
 
-    print(f"\n{'fault':6} {'proof':14} {'result':9} {'time':>6}  failed assertion")
+    print(f"\n{'fault':6} {'proof':16} {'result':9} {'time':>6}  failed assertion")
     for row, status, seconds, where in results:
-        print(f"{row['id']:6} {row['proof']:14} {status:9} {seconds:5.0f}s  {where}")
+        print(f"{row['id']:6} {row['proof']:16} {status:9} {seconds:5.0f}s  {where}")
 
     # A fault counts only when its proof finds a counterexample
     return [row["id"] for row, status, _, _ in results if status != "FAIL"]
