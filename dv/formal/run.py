@@ -55,6 +55,7 @@ PROOFS = [
     Proof("mask_misr", "mask_misr.sby", ""),
     Proof("bridge_once", "bridge.sby", "once"),
     Proof("bira", "bira.sby", ""),
+    Proof("thr_counters", "throttle.sby", ""),
 ]
 
 
