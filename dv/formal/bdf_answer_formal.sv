@@ -54,7 +54,20 @@ module bdf_answer_formal #(
     input logic        ssn_in_step,
     input logic        ssn_node_on,
     input logic [23:0] ssn_rx_count,
-    input logic [23:0] ssn_tx_count
+    input logic [23:0] ssn_tx_count,
+    input logic        seq_evt_thermal,
+    input logic [ 5:0] thr_code,
+    input logic [ 2:0] thr_flags,
+    input logic        thr_critical,
+    input logic        thr_warn,
+    input logic        thr_supply_on,
+    input logic        thr_valid,
+    input logic        thr_stale,
+    input logic [ 1:0] thr_level,
+    input logic        thr_crit_req,
+    input logic [ 1:0] thr_max_level,
+    input logic        thr_throttled,
+    input logic [31:0] thr_added
 );
 
   localparam integer NUM_CHAINS = 4;
@@ -119,7 +132,8 @@ module bdf_answer_formal #(
       .GOLDEN_DEPTH(2),
       .NUM_TP_CTRL(NUM_TP),
       .NUM_TP_OBS(NUM_TP),
-      .NUM_MEMS(1)
+      .NUM_MEMS(1),
+      .TEMP_WIDTH(6)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_n),
@@ -196,6 +210,7 @@ module bdf_answer_formal #(
       .seq_cfg_session(seq_cfg_session),
       .seq_evt_hs_timeout(seq_evt_hs_timeout),
       .seq_abort_source(seq_abort_source),
+      .seq_evt_thermal(seq_evt_thermal),
       .seq_res_clear(seq_res_clear),
       .seq_res_ran(seq_res_ran),
       .seq_res_aborted(seq_res_aborted),
@@ -226,7 +241,30 @@ module bdf_answer_formal #(
       .ssn_in_step(ssn_in_step),
       .ssn_node_on(ssn_node_on),
       .ssn_rx_count(ssn_rx_count),
-      .ssn_tx_count(ssn_tx_count)
+      .ssn_tx_count(ssn_tx_count),
+      .rf_thr_enable(),
+      .rf_thr_supply_level(),
+      .rf_thr_gap_1(),
+      .rf_thr_gap_2(),
+      .rf_thr_max_age(),
+      .rf_thr_th_1(),
+      .rf_thr_th_2(),
+      .rf_thr_th_3(),
+      .rf_thr_th_crit(),
+      .rf_thr_hyst(),
+      .rf_thr_supply_hold(),
+      .thr_code(thr_code),
+      .thr_flags(thr_flags),
+      .thr_critical(thr_critical),
+      .thr_warn(thr_warn),
+      .thr_supply_on(thr_supply_on),
+      .thr_valid(thr_valid),
+      .thr_stale(thr_stale),
+      .thr_level(thr_level),
+      .thr_crit_req(thr_crit_req),
+      .thr_max_level(thr_max_level),
+      .thr_throttled(thr_throttled),
+      .thr_added(thr_added)
   );
 
   // Space the golden prefetches as the pattern period does. Prefetches four cycles apart

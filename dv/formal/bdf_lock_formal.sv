@@ -49,7 +49,20 @@ module bdf_lock_formal (
     input logic        ssn_in_step,
     input logic        ssn_node_on,
     input logic [23:0] ssn_rx_count,
-    input logic [23:0] ssn_tx_count
+    input logic [23:0] ssn_tx_count,
+    input logic        seq_evt_thermal,
+    input logic [ 5:0] thr_code,
+    input logic [ 2:0] thr_flags,
+    input logic        thr_critical,
+    input logic        thr_warn,
+    input logic        thr_supply_on,
+    input logic        thr_valid,
+    input logic        thr_stale,
+    input logic [ 1:0] thr_level,
+    input logic        thr_crit_req,
+    input logic [ 1:0] thr_max_level,
+    input logic        thr_throttled,
+    input logic [31:0] thr_added
 );
 
   `include "bdf_regmap.vh"
@@ -58,6 +71,7 @@ module bdf_lock_formal (
   localparam integer PRPG_WIDTH = 16;
   localparam integer MISR_WIDTH = 16;
   localparam integer NUM_TP = 2;
+  localparam integer TEMP_WIDTH = 6;
 
   // Hold reset for the first cycle only
   logic rst_n = 1'b0;
@@ -117,6 +131,7 @@ module bdf_lock_formal (
 
   // Everything the two copies show at their ports
   logic [1023:0] seen[2];
+  logic [2+24+5*TEMP_WIDTH+16:0] thr_seen[2];
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     logic                  apb_req_valid;
@@ -207,7 +222,8 @@ module bdf_lock_formal (
         .NUM_SEEDS(1),
         .GOLDEN_DEPTH(2),
         .NUM_TP_CTRL(NUM_TP),
-        .NUM_TP_OBS(NUM_TP)
+        .NUM_TP_OBS(NUM_TP),
+        .TEMP_WIDTH(TEMP_WIDTH)
     ) u_regfile (
         .clk(clk),
         .rst_n(rst_n),
@@ -284,6 +300,7 @@ module bdf_lock_formal (
         .seq_cfg_session(seq_cfg_session),
         .seq_evt_hs_timeout(seq_evt_hs_timeout),
         .seq_abort_source(seq_abort_source),
+        .seq_evt_thermal(seq_evt_thermal),
         .seq_res_clear(seq_res_clear),
         .seq_res_ran(seq_res_ran),
         .seq_res_aborted(seq_res_aborted),
@@ -314,7 +331,30 @@ module bdf_lock_formal (
         .ssn_in_step(ssn_in_step),
         .ssn_node_on(ssn_node_on),
         .ssn_rx_count(ssn_rx_count),
-        .ssn_tx_count(ssn_tx_count)
+        .ssn_tx_count(ssn_tx_count),
+        .rf_thr_enable(thr_seen[copy][0]),
+        .rf_thr_supply_level(thr_seen[copy][2:1]),
+        .rf_thr_gap_1(thr_seen[copy][10:3]),
+        .rf_thr_gap_2(thr_seen[copy][18:11]),
+        .rf_thr_max_age(thr_seen[copy][26:19]),
+        .rf_thr_th_1(thr_seen[copy][27+:TEMP_WIDTH]),
+        .rf_thr_th_2(thr_seen[copy][27+TEMP_WIDTH+:TEMP_WIDTH]),
+        .rf_thr_th_3(thr_seen[copy][27+2*TEMP_WIDTH+:TEMP_WIDTH]),
+        .rf_thr_th_crit(thr_seen[copy][27+3*TEMP_WIDTH+:TEMP_WIDTH]),
+        .rf_thr_hyst(thr_seen[copy][27+4*TEMP_WIDTH+:TEMP_WIDTH]),
+        .rf_thr_supply_hold(thr_seen[copy][27+5*TEMP_WIDTH+:16]),
+        .thr_code(thr_code),
+        .thr_flags(thr_flags),
+        .thr_critical(thr_critical),
+        .thr_warn(thr_warn),
+        .thr_supply_on(thr_supply_on),
+        .thr_valid(thr_valid),
+        .thr_stale(thr_stale),
+        .thr_level(thr_level),
+        .thr_crit_req(thr_crit_req),
+        .thr_max_level(thr_max_level),
+        .thr_throttled(thr_throttled),
+        .thr_added(thr_added)
     );
 
     assign start[copy] = rf_start;
@@ -370,6 +410,7 @@ module bdf_lock_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       assert (seen[0] == seen[1]);
+      assert (thr_seen[0] == thr_seen[1]);
     end
   end
 

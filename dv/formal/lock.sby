@@ -6,7 +6,7 @@ mode prove
 abc scorr -F 3; pdr
 
 [script]
-read_slang -D FORMAL -I . --top bdf_lock_formal bdf_ram_1p.v bdf_apb_slave.v bdf_regfile.v bdf_regfile_sessions.v bdf_regfile_tables.v bdf_regfile_results.v bdf_regfile_golden.v bdf_regfile_mem.v bdf_regfile_stream.v bdf_lock_formal.sv
+read_slang -D FORMAL -I . --top bdf_lock_formal bdf_ram_1p.v bdf_apb_slave.v bdf_regfile.v bdf_regfile_sessions.v bdf_regfile_tables.v bdf_regfile_results.v bdf_regfile_golden.v bdf_regfile_mem.v bdf_regfile_stream.v bdf_regfile_throttle.v bdf_lock_formal.sv
 prep -top bdf_lock_formal
 memory_map
 opt_clean
@@ -24,5 +24,6 @@ setundef -zero -init
 ../../rtl/bdf_regfile_golden.v
 ../../rtl/bdf_regfile_mem.v
 ../../rtl/bdf_regfile_stream.v
+../../rtl/bdf_regfile_throttle.v
 ../../rtl/include/bdf_mbist_defs.vh
 bdf_lock_formal.sv

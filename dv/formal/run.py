@@ -33,8 +33,9 @@ class Proof:
 
 
 # The longest proofs start first. Each limit is the proof's sby timeout, and the runner
-# allows a minute more for the tool flow. A proof with a known issue must keep failing, so
-# a pass is reported as an error as well as a time-out.
+# allows a minute more for the tool flow but fails any result that comes after the limit. A
+# proof with a known issue must keep failing, so a pass is reported as an error as well as
+# a time-out.
 PROOFS = [
     Proof("async_fifo_time", "async_fifo.sby", "time"),
     Proof("bridge_answer", "bridge.sby", "answer"),
@@ -120,6 +121,10 @@ def prove(proofs, root, jobs):
     def one(proof):
         print(f"[formal] {proof.name} started, limit {proof.limit} s", flush=True)
         status, seconds = run_proof(proof, REPO_ROOT, root / proof.name)
+
+        # Fail a result that came after the limit, because the runner allows a minute more
+        if status in ("PASS", "FAIL") and seconds > proof.limit:
+            status = "OVER LIMIT"
         print(f"[formal] {proof.name} {status} in {seconds:.0f} s of {proof.limit} s", flush=True)
         return proof, status, seconds
 
