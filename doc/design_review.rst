@@ -303,8 +303,8 @@ the rest of the plan.
        ``rst_ack`` and ``rst_domains[d]``, and each collar takes ``cut_domain_test`` of its
        memory's domain.
      - ``bdf_domain_checker`` (bound on every top-level build), the runs of every domain in
-       ``dv/top/test_domain.py``, and the ``domain`` proof with its planted faults F25 and
-       F26. The exit-order mutant row is listed in ``doc/mutants.rst``.
+       ``dv/top/test_domain.py``, and the four ``domain`` proofs with their planted faults F25
+       to F29. The exit-order mutant row is listed in ``doc/mutants.rst``.
    * - In a run of D the reset controller never answers. The handshake timeout raises a
        status the running CPU cannot clear, ABORT does nothing in the exit and START is
        refused, so only a cold reset of every domain gets out.

@@ -207,7 +207,7 @@ of which beats the headline by more than the sampling margin.
      - Measured by
    * - Formal proofs at small sizes
      - every proof passes
-     - 16 of 16
+     - 20 of 20
      - ``make formal``
    * - Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges
      - no hang
@@ -219,8 +219,8 @@ of which beats the headline by more than the sampling margin.
      - ``make formal`` (``regfile_answer``)
    * - Other domains untouched from START to idle in a run of one domain, any abort, timeout and retry timing, 2 domains
      - proved
-     - proved, unbounded (``abc pdr``), with planted faults F25 and F26 caught
-     - ``make formal`` (``domain``)
+     - proved, unbounded (``abc pdr``), with planted faults F25 to F29 caught
+     - ``make formal`` (``domain_scope``, ``domain_clock``, ``domain_scan``, ``domain_points``)
    * - Mutants, 60 drawn one-line faults (10 in the memory BIST units, 10 in the streaming units, 10 in the units of the run of one domain) and one chosen exit-order fault (deliberate test bugs, applied to copies)
      - killed or proved equivalent, at most two waived
      - 49 drawn rows and the chosen row killed, 9 proved equivalent by eqy, M09 and M17 waived
@@ -543,7 +543,7 @@ regress table moved to ``make regress``, and it has not been timed on the presen
      - under 1 min
      - under 1 min
    * - ``make formal``
-     - 16 SymbiYosys proofs of ``dv/formal``
+     - 20 SymbiYosys proofs of ``dv/formal``
      - about 6 min
      - about 6 min
    * - ``make mutants``

@@ -1077,7 +1077,7 @@ Invariants
    * - mission mode of each domain only through its own reset, with scan enable low
      - ``bdf_domain_checker`` (``a_domain_mission_through_reset``, ``a_domain_scan_in_test``)
    * - in a run of ``D`` every other domain keeps its clock and sees no scan enable, test mode, isolation, reset or test point from the block
-     - ``bdf_domain_checker`` (``a_other_*``) and the ``domain`` proof
+     - ``bdf_domain_checker`` (``a_other_*``) and the four ``domain`` proofs
 
 Corner cases
 ============
@@ -1422,20 +1422,33 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        3 cycles.
      - ``abc bmc3``
      - 90 cycles, bounded
-   * - ``domain``
+   * - ``domain_scope``
      - ``bdf_seq`` (with ``bdf_seq_rerun``), ``bdf_shift_ctrl``, ``bdf_occ``,
        ``bdf_tp_ctrl``; 2 sessions, 2 domains, 2 control and 2 observe points, ``L`` = 2
-     - In a run of ``D``, from the START edge until idle, every other domain's gate enable
-       is high and its capture hit, ``cut_se``, ``cut_domain_test``, ``cut_iso``,
-       ``rst_domains`` and test point enables are low. The scope covers every busy cycle
-       of the run. START, ABORT, the TAP reset level, ``rst_ack``, and the scope and ``D``
-       taken at each START are free, so every abort, handshake timeout and retry timing
-       is included. ``D`` may be at or above ``NUM_DOMAINS``. The run timeout is off,
-       because it takes the same abort path as the ABORT key.
+     - In a run of ``D``, the scope and ``D`` taken at the START edge hold in every busy
+       cycle, and every other domain's ``cut_domain_test``, ``cut_iso`` and
+       ``rst_domains`` are low.
+     - ``abc pdr``
+     - unbounded
+   * - ``domain_clock``
+     - as ``domain_scope``
+     - In a run of ``D``, every other domain's gate enable is high and its capture hit is
+       low.
+     - ``abc pdr``
+     - unbounded
+   * - ``domain_scan``
+     - as ``domain_scope``
+     - In a run of ``D``, every other domain's ``cut_se`` is low.
+     - ``abc pdr``
+     - unbounded
+   * - ``domain_points``
+     - as ``domain_scope``
+     - In a run of ``D``, the enable of every test point outside ``D`` is low.
      - ``abc pdr``
      - unbounded
    * - ``lock``
-     - ``bdf_apb_slave``, ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers
+     - ``bdf_apb_slave``, ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers,
+       ``TEMP_WIDTH`` = 6
      - Two register files see the same traffic, except that every write under the lock
        other than the full ABORT key may carry any address, data and strobes in the
        second copy. Every output of the two copies stays equal.
@@ -1471,7 +1484,7 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
      - ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers
      - A bridge request that stays high is answered by the 8th ``clk`` edge after it
        rises. Both request ports, their addresses and data, the lock and every
-       sequencer and diagnosis input are free in every cycle, and golden prefetches come
+       sequencer, diagnosis and throttle monitor input are free in every cycle, and golden prefetches come
        at least 5 cycles apart.
      - ``abc pdr``
      - unbounded
@@ -1506,6 +1519,31 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        its request, where a round holds at least one rising edge of each clock.
      - ``abc pdr``, multiclock
      - unbounded
+   * - ``thr_counters``
+     - ``bdf_throttle``; ``TEMP_WIDTH`` = 6
+     - The run counters are zero after ``rst_n`` and after START. Each wait cycle of a
+       throttled run adds one to ``thr_added``, which then holds at all ones, and
+       ``thr_max_level`` is the highest level of any cycle of a throttled run.
+     - ``abc pdr``
+     - unbounded
+
+The four ``domain`` proofs share one wrapper, and each task reads it with its own
+define, so each proves one group of the assertions. START, ABORT, the TAP reset level,
+``rst_ack``, and the scope and ``D`` taken at each START are free, so every abort,
+handshake timeout and retry timing is included. ``D`` may be at or above
+``NUM_DOMAINS``. The run timeout is off, because it takes the same abort path as the
+ABORT key. ``domain_clock`` and ``domain_points`` also prove these invariants, which let
+``abc pdr`` close the induction without learning the configuration check clause by
+clause:
+
+- In a checked run of one domain, every session of the run passed the check (BIST mode,
+  a domain set of ``D`` alone and no test point outside ``D``).
+- During set-up and the session, the sequencer reads the session that it counts, and
+  set-up never reaches its re-run step.
+- The shift controller is idle, with no capture, outside the session (``domain_clock``
+  only).
+- A latched session of a run of one domain holds ``D`` alone as its domain set
+  (``domain_clock`` only).
 
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
@@ -1550,8 +1588,12 @@ with sby at ``DIV`` = 8 and ``WN`` = 15, was reached in 57 cycles. The shift con
 the next apart from its counters, which restart at each slice 0, so every later window
 and every later session repeats a window that the 72 cycles cover.
 
-``make formal`` ran all ten proofs in 291 s in a clean-clone ``.ci/run``, at low
-priority beside a layout run, and each gave its expected result. The times were these.
+Every proof must finish within its sby time limit, and ``dv/formal/run.py`` prints each
+proof's time beside its limit. A result that comes after the limit fails like a
+time-out, and a pass that takes more than a third of the limit is flagged in the
+summary. ``make formal FORMAL_JOBS=2`` ran all twenty proofs in 204 s with every result
+as expected, on an eight-core machine under a load average of 2 to 7 from other work.
+The times were these.
 
 .. list-table::
    :header-rows: 1
@@ -1559,36 +1601,48 @@ priority beside a layout run, and each gave its expected result. The times were 
    * - Proof
      - Time
      - sby time limit
-   * - ``lock``
-     - 192 s
-     - 300 s
+   * - ``async_fifo_time``
+     - 84 s
+     - 600 s
+   * - ``async_fifo``
+     - 69 s
+     - 600 s
    * - ``occ_pulses``
-     - 179 s
+     - 55 s
      - 300 s
-   * - ``seq_exit``
-     - 73 s
-     - 300 s
-   * - ``seq_response``
-     - 60 s
+   * - ``lock``
+     - 53 s
      - 300 s
    * - ``bridge_answer``
-     - 36 s
-     - 600 s
-   * - ``bridge_access``
      - 35 s
+     - 600 s
+   * - ``seq_exit``
+     - 23 s
+     - 300 s
+   * - ``bridge_access``
+     - 18 s
      - 120 s
-   * - ``bridge_settle``
-     - 2 s
-     - 60 s
-   * - ``bridge_once``, ``occ_gate``, ``mask_misr``
+   * - ``domain_clock``
+     - 17 s
+     - 300 s
+   * - ``seq_response``
+     - 16 s
+     - 300 s
+   * - ``domain_points``
+     - 10 s
+     - 300 s
+   * - ``thr_counters``
+     - 7 s
+     - 120 s
+   * - ``domain_scope``, ``domain_scan``
+     - 3 s each
+     - 120 s each
+   * - ``regfile_answer``, ``mbist_bus``, ``bridge_settle``, ``mask_misr``, ``bira``
      - 1 s each
-     - 120 s, 60 s, 60 s
-
-With ``regfile_answer`` added, ``make formal`` ran all eleven proofs in 214 s on the
-shared machine, and ``regfile_answer`` took 2 s of its 300 s limit. With ``mbist_bus``
-and ``bira`` added, the clean-clone ``.ci/run`` of the memory BIST tree ran all thirteen
-in 253 s, ``mbist_bus`` and ``bira`` in 3 s and 2 s, and ``dv/formal/run.py --faults F15
-F16 F17`` caught the three new fault rows.
+     - 300 s, 60 s, 60 s, 60 s, 120 s
+   * - ``occ_gate``, ``bridge_once``
+     - under 1 s each
+     - 60 s, 120 s
 
 In ``lock``, busy may rise only in the cycle after the START pulse and may fall in any
 cycle. The wrapper builds this rule into the busy input (a free input gated by the
@@ -1596,11 +1650,14 @@ START pulse or busy of the cycle before) instead of assuming it, which allows ex
 the same busy traces. ABC folds an assumption into a flop that records a violation, and
 from such a state the two lock flops can differ, so no register pair could be shown
 equal by induction. Without the assumption, ``scorr`` merges the registers that the two
-copies hold equal, and ``pdr`` proves what is left. On the shared machine,
-``dv/formal/run.py -j 2 lock`` passed in 162 s (168 s of processor time), of which the
-Yosys steps took about 125 s and ABC 35 s. With the assumption and ``abc pdr`` alone, the
-same proof took 608 s of processor time there, 487 s of it in ``pdr``, which had to learn
-the equality of every register pair of the two copies one by one.
+copies hold equal, and ``pdr`` proves what is left. ``dv/formal/run.py -j 1 lock``
+passed in 49 s, of which the Yosys steps took about 37 s and ABC 12 s. With the
+assumption and ``abc pdr`` alone, an earlier form of the same proof took 608 s of
+processor time, 487 s of it in ``pdr``, which had to learn the equality of every
+register pair of the two copies one by one. Both copies get the same throttle monitor
+inputs at ``TEMP_WIDTH`` = 6, and their throttle configuration outputs are compared
+like the other outputs. ``dv/formal/run.py --faults F09 F30`` caught both lock rows in
+51 s and 48 s. F30 lets a write under the lock reach the throttle configuration.
 
 The time of ``bridge_answer`` depends strongly on the machine's load. It ran into a limit
 of 300 s on two jobs beside a layout run, so its limit is 600 s.
@@ -1614,11 +1671,18 @@ wrapper, every one of the six still failed a property of the table above (held w
 above 4, a head word while emptying, or a count above the held words) within 25 s. The
 whole ``make formal-faults`` has not been run since.
 
-``domain`` passed in 276 s with ``dv/formal/run.py domain`` on the shared machine, and
-``dv/formal/run.py --faults F25 F26`` caught both rows in 21 s and 10 s. F25 takes the
-held-open term out of the gate enable, and F26 raises test mode on every domain in a run
-of one domain. The same proof at 3 domains and 3 points of each kind also passed, in
-611 s under a load average near 20, which is too close to the limit for ``make formal``.
+The ``domain`` proof was one task, which took 566 s of its 600 s limit on an idle
+eight-core machine and ran past it in ``make formal``. It is now four tasks of one
+assertion group each, and the four took 33 s together in the run above, at limits of
+300 s for ``domain_clock`` and ``domain_points`` and 120 s for the other two.
+``dv/formal/run.py --faults F25 F26 F27 F28 F29`` caught all five rows in 4 s to 12 s.
+F25 takes the held-open term out of the gate enable, F26 raises test mode on every
+domain in a run of one domain, F27 and F29 drop the configuration check of the domain
+set and of the test points, and F28 lets ``cut_se`` reach every domain. F27 fails the
+first session invariant first. On a copy of the wrapper without the invariants, it
+failed the capture hit assertion of ``domain_clock`` at step 34, in 152 s. The same
+single task at 3 domains and 3 points of each kind passed once, in 611 s under a load
+average near 20, before the split.
 The ``abc pdr`` engine proves the property unbounded, so it covers the handshake
 timeout of 65,536 cycles and the retry after it, which no bounded run of this size
 reaches.
@@ -1698,10 +1762,15 @@ Each property is also a concurrent assertion in a bound checker of
      - ``bdf_exit_checker``: ``exit_run_reports``, and ``exit_abort_bounded``, which
        limits the time from an ABORT in test mode to ``rst_req`` to
        (``MAX_CHAIN_LEN`` + 4) x 8 + 272 cycles
-   * - ``domain``
-     - ``bdf_domain_checker``: ``a_other_gate_open``, ``a_other_outputs_low``,
-       ``a_other_no_pulse``, ``a_other_tp_ctrl_off``, ``a_other_tp_obs_off``,
-       ``a_scope_from_start``
+   * - ``domain_scope``
+     - ``bdf_domain_checker``: ``a_scope_from_start``, ``a_scope_held_in_run``,
+       ``a_other_outputs_low``
+   * - ``domain_clock``
+     - ``bdf_domain_checker``: ``a_other_gate_open``, ``a_other_no_pulse``
+   * - ``domain_scan``
+     - ``bdf_domain_checker``: ``a_other_outputs_low``
+   * - ``domain_points``
+     - ``bdf_domain_checker``: ``a_other_tp_ctrl_off``, ``a_other_tp_obs_off``
    * - ``lock``
      - ``bdf_lock_checker``: ``lock_no_table_write``, ``lock_registers_hold``,
        ``lock_sticky_not_cleared``, ``lock_apb_write_refused``, ``lock_bridge_write_refused``

@@ -38,15 +38,16 @@ class Proof:
 # a time-out.
 PROOFS = [
     Proof("async_fifo_time", "async_fifo.sby", "time"),
-    Proof("bridge_answer", "bridge.sby", "answer"),
-    Proof("occ_pulses", "occ_pulses.sby", ""),
     Proof("async_fifo", "async_fifo.sby", "order"),
+    Proof("occ_pulses", "occ_pulses.sby", ""),
     Proof("lock", "lock.sby", ""),
+    Proof("bridge_answer", "bridge.sby", "answer"),
     Proof("seq_exit", "seq.sby", "exit"),
-    Proof("domain_clock", "domain.sby", "clock"),
     Proof("bridge_access", "bridge.sby", "access"),
+    Proof("domain_clock", "domain.sby", "clock"),
     Proof("seq_response", "seq.sby", "response"),
     Proof("domain_points", "domain.sby", "points"),
+    Proof("thr_counters", "throttle.sby", ""),
     Proof("domain_scan", "domain.sby", "scan"),
     Proof("domain_scope", "domain.sby", "scope"),
     Proof("mbist_bus", "mbist_bus.sby", ""),
@@ -56,7 +57,6 @@ PROOFS = [
     Proof("mask_misr", "mask_misr.sby", ""),
     Proof("bridge_once", "bridge.sby", "once"),
     Proof("bira", "bira.sby", ""),
-    Proof("thr_counters", "throttle.sby", ""),
 ]
 
 
