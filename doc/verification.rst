@@ -1484,8 +1484,8 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
      - ``bdf_regfile``; 1 session, 2 goldens, 16-bit registers
      - A bridge request that stays high is answered by the 8th ``clk`` edge after it
        rises. Both request ports, their addresses and data, the lock and every
-       sequencer, diagnosis and throttle monitor input are free in every cycle, and golden prefetches come
-       at least 5 cycles apart.
+       sequencer, diagnosis and throttle monitor input are free in every cycle, and
+       golden prefetches come at least 5 cycles apart.
      - ``abc pdr``
      - unbounded
    * - ``mbist_bus``
@@ -1593,7 +1593,8 @@ proof's time beside its limit. A result that comes after the limit fails like a
 time-out, and a pass that takes more than a third of the limit is flagged in the
 summary. ``make formal FORMAL_JOBS=2`` ran all twenty proofs in 204 s with every result
 as expected, on an eight-core machine under a load average of 2 to 7 from other work.
-The times were these.
+The times were these. A second run, while the load average rose to 13, took 214 s, and
+no proof took more than a third of its limit in either run.
 
 .. list-table::
    :header-rows: 1
