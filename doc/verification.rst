@@ -1545,6 +1545,9 @@ clause:
 - A latched session of a run of one domain holds ``D`` alone as its domain set
   (``domain_clock`` only).
 
+Without these invariants, on a copy of the wrapper run two at a time under a load
+average near 13, ``domain_clock`` passed in 139 s and ``domain_points`` in 54 s.
+
 Both sequencer proofs drive the X slice list, the mask seed and the timeout with zero,
 and limit the pattern count and the reseed and checkpoint intervals to 0 to 3. Their
 counters only slow the proofs down, and ABORT and the TAP reset level take the same
