@@ -20,6 +20,7 @@ module bdf_seq_checker #(
     input wire       seq_evt_timeout,
     input wire       seq_evt_cfg_error,
     input wire       seq_evt_hs_timeout,
+    input wire       seq_evt_thermal,
     input wire       stream_q,
     input wire       entry_due,
     input wire       check_passed_q,
@@ -170,7 +171,10 @@ module bdf_seq_checker #(
 
   seq_cause_with_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seq_evt_aborted || seq_evt_timeout) |-> seq_evt_done && !(seq_evt_aborted && seq_evt_timeout));
+      (seq_evt_aborted || seq_evt_timeout || seq_evt_thermal) |-> seq_evt_done &&
+      $onehot(
+      {seq_evt_aborted, seq_evt_timeout, seq_evt_thermal}
+  ));
 
   seq_hs_timeout_in_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,7 +187,7 @@ module bdf_seq_checker #(
       |-> check_passed_q);
 
   seq_abort_source_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_abort_source <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort_source <= 3'd5);
 
   seq_hs_timeout_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_evt_hs_timeout |=> !seq_evt_hs_timeout);

@@ -176,7 +176,7 @@ module bdf_shift_checker #(
       if (!shift_thr_wait) begin
         early_history_q <= {early_history_q[7:0], shift_pulse_early};
       end
-      init_history_q  <= {init_history_q[0], shift_topup_clear || shift_topup_inject};
+      init_history_q <= {init_history_q[0], shift_topup_clear || shift_topup_inject};
 
       // Age of the capture window, 0 in the cycle of the W0 strobe
       if (shift_window_w0) begin

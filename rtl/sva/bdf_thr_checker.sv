@@ -32,7 +32,7 @@ module bdf_thr_checker #(
   logic level_change;
 
   assign bist_throttled = seq_throttle && (seq_mode == MODE_BIST);
-  assign level_change = thr_level != level_q;
+  assign level_change   = thr_level != level_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
