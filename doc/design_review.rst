@@ -4,7 +4,8 @@ Design review
 
 The architecture was reviewed before design work started, by working concrete cases
 through it: ordinary operation, then limits, errors and mode changes, then the budgets.
-A second pass over the same plan added the last five rows. Each row gives the failing
+A second pass over the same plan added the last five rows before shift throttling, and the
+review of the throttling plan added the four rows after them. Each row gives the failing
 case, its severity, how the design answers it, and the test or run that covers it. A row
 whose test does not exist yet says so.
 
@@ -325,3 +326,42 @@ the rest of the plan.
      - ``DomainPeriodTest`` on the ``eight_domains`` build (``L_d`` of 64, 56, 48 and 40
        cells): the pattern period of a run of every domain at ``DIV`` 2 and 4 against
        ``L_D * DIV + WN``, and ``domain_runs`` in ``dv/units/occ``.
+   * - A key-on whole-chip BIST run over APB with throttling on, ``SUPPLY_LEVEL`` 3 and
+       the timeout off. ``mon_vdd_warn`` stays high on a weak battery, so the first shift
+       pulse holds. The CPU is stopped in the CUT, a TAP reset is ignored for an APB run,
+       the critical flag never sets, and every domain stays in test until a cold reset. A
+       die held between ``TH_3`` and ``TH_CRIT`` does the same.
+     - high
+     - START refuses with code 31 a run in which holding can apply (throttling enabled, a
+       BIST session, no tester session) while the timeout is off.
+     - ``ThrottleCheckTest`` (code 31 with ``TIMEOUT`` 0) and ``ThrottleAbortTest`` (a held
+       run ended by the timeout through the normal exit), in ``dv/top/test_throttle.py``.
+   * - The invariant "in a run with a tester session or with throttling off, every shift
+       period is ``DIV`` cycles" fails on legal stream waits: a re-run in stream mode at
+       ``DIV`` 2 fills the transmit FIFO, and a top-up load waits on an empty receive FIFO.
+     - medium
+     - The invariant says that the throttle never lengthens a period. In such runs a
+       period exceeds ``DIV`` only in cycles in which a stream wait is pending, and the
+       bound checker ``bdf_thr_checker`` allows wait cycles only in throttled BIST loads.
+     - ``bdf_thr_checker`` bound on every top-level build, with ``ThrottleTopUpTest`` (a
+       top-up run at level 3) and the stream tests run with throttling enabled at level 2
+       and 3.
+   * - Exact-cycle level timing across an asynchronous input: with a sensor on a clock of
+       its own, which ``clk`` edge samples a change depends on the simulator's event order,
+       and at ``DIV`` 2 with ``GAP_2`` 255 one period lasts 257 or 2 cycles.
+     - medium
+     - The specification gives every latency from the first ``clk`` edge that samples the
+       change and states its one-cycle uncertainty. Exact-cycle tests change the toggle and
+       the warning away from the rising edge, and a separate test with a free-running
+       sensor clock checks signatures, records and the period rules only.
+     - ``ThrottleLevelTest``, ``ThrottleDivTest`` and ``ThrottleChangeTest`` (stimulus on
+       the falling edge of ``clk``) and ``ThrottleSensorClockTest``.
+   * - A key-on run started right after ``rst_n``, before the sensor's first conversion:
+       the cleared code reads 0, the coldest value, so a hot die runs unthrottled, and with
+       ``TEMP_MAX_AGE`` 0 nothing ever notices.
+     - medium
+     - The code is not valid until the first conversion after ``rst_n`` and counts as
+       stale until then. START refuses a throttled run with code 30 while the code is
+       stale or not valid.
+     - ``ThrottleCheckTest``: START before the first conversion and with a stale code,
+       both refused with code 30, and a run accepted after the first conversion.
