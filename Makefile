@@ -216,7 +216,7 @@ testability:
 	$(PYTHON) -m dv.targets.testability
 
 toggle:
-	@echo "toggle: shift toggle of the reference CUT at every fill setting, build folder $(BDF_BUILD_DIR)"
+	@echo "toggle: shift toggle of the reference CUT at every fill setting and throttle level, build folder $(BDF_BUILD_DIR)"
 	$(PYTHON) -m dv.targets.toggle
 
 # Top-up encoding of random cubes on the reference configuration, outside ci

@@ -586,6 +586,11 @@ Missed targets and coverage
 
 * At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
+* The throttled runs of ``make toggle`` do not throttle yet, because the sequencer and
+  the shift controller do not take the level in force, so each level gives the run length
+  of level 0 and ``THR_ADDED`` stays 0. ``make toggle`` reports this as a finding, and its
+  test ``test_throttled_toggle_matches_model`` is marked as an expected failure until the
+  controllers throttle.
 * In top-up sessions of the small build at ``DIV`` 2 the default INIT is 8 cycles, which
   meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
   until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives

@@ -22,6 +22,24 @@ X_SRC_VALUE = 0xA5
 
 BUILD_NAME = "reference_cut"
 
+# Throttled runs at the target fill, one per level in force, set by SUPPLY_LEVEL with
+# mon_vdd_warn held high. The level 3 run holds for HOLD_CYCLES after START and is then
+# released by a fall of the warning, so that it ends and its signature can be checked.
+THROTTLE_LEVELS = (0, 1, 2, 3)
+THROTTLE_GAPS = {1: 2, 2: 6}
+HOLD_CYCLES = 2048
+THROTTLE_TIMEOUT_UNITS = 0xFFFF
+
+# Throttle window
+THR_CTRL = 0x7400
+THR_TH_LOW = 0x7404
+THR_TH_HIGH = 0x7408
+THR_HOLD = 0x740C
+THR_ENABLE = 1 << 0
+THR_SUPPLY_LEVEL_LSB = 4
+THR_GAP_1_LSB = 8
+THR_GAP_2_LSB = 16
+
 
 def log(message):
     ref.log("toggle", message)
@@ -84,14 +102,41 @@ def plan_runs(reference):
     return runs
 
 
+def throttle_writes(level):
+    """Throttle configuration of a run held at one level by the supply request.
+
+    Every threshold is all ones, so the code 0 that the bench converts sets no flag.
+    """
+    ctrl = (THR_ENABLE | level << THR_SUPPLY_LEVEL_LSB | THROTTLE_GAPS[1] << THR_GAP_1_LSB
+            | THROTTLE_GAPS[2] << THR_GAP_2_LSB)
+    return [(THR_TH_LOW, 0xFFFFFFFF), (THR_TH_HIGH, 0xFFFFFFFF), (THR_HOLD, 0), (THR_CTRL, ctrl)]
+
+
+def plan_throttle_runs(reference, runs):
+    """Register writes of one run per throttle level at the target fill."""
+    target = next(run for run in runs if run["fill"] == TARGET_FILL)
+    s = ref.session(PATTERNS, RESEED, fill=TARGET_FILL)
+    run = reference.globals()
+    run.goldens = [target["signature"]]
+    run.timeout = THROTTLE_TIMEOUT_UNITS
+    writes = regs.global_writes(run, reference.params) + \
+        regs.session_writes(s, 0, reference.params)
+    return [dict(target, level=level, writes=throttle_writes(level) + writes,
+                 hold_cycles=HOLD_CYCLES if level == 3 else 0)
+            for level in THROTTLE_LEVELS]
+
+
 def simulate(reference, runs, work):
-    """Run every fill setting in one Verilator simulation and return the counts."""
+    """Run every fill setting and throttle level in one Verilator simulation and return the
+    counts."""
     plan_path = work / "toggle_plan.json"
     results_path = work / "toggle_rtl.json"
     results_path.unlink(missing_ok=True)
-    period = ref.REFERENCE_PARAMS["MAX_CHAIN_LEN"] * 2 + 16
-    plan = dict(x_src=X_SRC_VALUE, cycle_limit=4 * (PATTERNS + 1) * period + 4096,
-                runs=[dict(fill=r["fill"], writes=r["writes"]) for r in runs])
+    slowest = 2 + max(THROTTLE_GAPS.values())
+    period = ref.REFERENCE_PARAMS["MAX_CHAIN_LEN"] * slowest + 16
+    plan = dict(x_src=X_SRC_VALUE, cycle_limit=4 * (PATTERNS + 1) * period + HOLD_CYCLES + 4096,
+                runs=[dict(fill=r["fill"], writes=r["writes"], level=r.get("level"),
+                           hold_cycles=r.get("hold_cycles", 0)) for r in runs])
     plan_path.write_text(json.dumps(plan))
 
     # Build the top-level testbench with the reference CUT, its toggle counters on
@@ -116,16 +161,36 @@ def measure():
     started = time.time()
     reference = ref.Reference(x_src=X_SRC_VALUE, batch=64, tag="toggle")
     runs = plan_runs(reference)
+    throttled = plan_throttle_runs(reference, runs)
     work = cut_sim.build_dir() / "targets"
     work.mkdir(parents=True, exist_ok=True)
-    log(f"simulating {len(runs)} runs of {PATTERNS} patterns in Verilator")
+    log(f"simulating {len(runs)} fill runs and {len(throttled)} throttled runs of {PATTERNS} "
+        "patterns in Verilator")
     begun = time.time()
-    counted = simulate(reference, runs, work)
+    counted = simulate(reference, runs + throttled, work)
     simulation_seconds = time.time() - begun
-    if len(counted) != len(runs):
-        raise RuntimeError(f"the simulation finished {len(counted)} of {len(runs)} runs")
+    if len(counted) != len(runs) + len(throttled):
+        raise RuntimeError(f"the simulation finished {len(counted)} of "
+                           f"{len(runs) + len(throttled)} runs")
 
     cells = reference.model.num_cells
+    levels = []
+    for run, rtl in zip(throttled, counted[len(runs):]):
+        record = regs.ResultRecord.from_words(rtl["record"])
+        levels.append(dict(
+            level=run["level"], gap=THROTTLE_GAPS.get(run["level"], 0),
+            per_shift=rtl["toggles"] / (cells * rtl["pulses"]) if rtl["pulses"] else float("nan"),
+            per_clk=rtl["toggles"] / (cells * rtl["cycles"]) if rtl["cycles"] else float("nan"),
+            held_per_clk=(rtl["hold_toggles"] / (cells * rtl["hold_cycles"])
+                          if rtl["hold_cycles"] else None),
+            rtl_toggles=rtl["toggles"], model_toggles=run["model_toggles"],
+            rtl_pulses=rtl["pulses"], model_pulses=run["model_pulses"],
+            bad_pulses=rtl["bad_pulses"], cycles=rtl["cycles"], added=rtl["added"],
+            max_level=rtl["max_level"], hold_pulses=rtl["hold_pulses"],
+            hold_cycles=rtl["hold_cycles"],
+            signature=record.last_signature, model_signature=run["signature"],
+            failed=bool(rtl["sticky"] & regs.STICKY_FAIL), ran=record.ran))
+    counted = counted[:len(runs)]
     rows = []
     for run, rtl in zip(runs, counted):
         record = regs.ResultRecord.from_words(rtl["record"])
@@ -138,7 +203,8 @@ def measure():
             bad_pulses=rtl["bad_pulses"],
             signature=record.last_signature, model_signature=run["signature"],
             failed=bool(rtl["sticky"] & regs.STICKY_FAIL), ran=record.ran))
-    return dict(rows=rows, cells=cells, patterns=PATTERNS, reseed=RESEED,
+    return dict(rows=rows, levels=levels, cells=cells, patterns=PATTERNS, reseed=RESEED,
+                chain_length=reference.model.length,
                 masked_fraction=reference.masked_fraction(), masked_chains=reference.masked_chains,
                 simulation_seconds=simulation_seconds, seconds=time.time() - started)
 
@@ -163,6 +229,45 @@ def problems(measurement):
         if row["signature"] != row["model_signature"] or row["failed"] or not row["ran"]:
             found.append(f"{name}: signature {row['signature']:#010x} against model "
                          f"{row['model_signature']:#010x}, fail {row['failed']}, ran {row['ran']}")
+    return found
+
+
+def throttle_problems(measurement):
+    """Ways in which a throttled run disagrees with the model or the run length rule.
+
+    Throttling changes only when shift pulses happen, so every level must give the pulses,
+    toggles and signature of the model. Each wait cycle lengthens the run by one cycle, so
+    the run is longer than at level 0 by exactly THR_ADDED, which at level 1 or 2 is
+    (N + 1) * L * GAP_k.
+    """
+    found = []
+    levels = {row["level"]: row for row in measurement["levels"]}
+    if sorted(levels) != list(THROTTLE_LEVELS):
+        return [f"throttled runs at levels {sorted(levels)}, expected {list(THROTTLE_LEVELS)}"]
+    base = levels[0]["cycles"]
+    loads = measurement["patterns"] + 1
+    for level, row in sorted(levels.items()):
+        name = f"level {level}"
+        if row["rtl_pulses"] != row["model_pulses"] or row["bad_pulses"]:
+            found.append(f"{name}: {row['rtl_pulses']} shift pulses counted, {row['bad_pulses']} "
+                         f"with the scan enables apart, {row['model_pulses']} expected")
+        if row["rtl_toggles"] != row["model_toggles"]:
+            found.append(f"{name}: {row['rtl_toggles']} toggles in RTL, {row['model_toggles']} "
+                         "in the model")
+        if row["signature"] != row["model_signature"] or row["failed"] or not row["ran"]:
+            found.append(f"{name}: signature {row['signature']:#010x} against model "
+                         f"{row['model_signature']:#010x}, fail {row['failed']}, ran {row['ran']}")
+        if row["max_level"] != level:
+            found.append(f"{name}: THR_RUN gives highest level {row['max_level']}")
+        if row["cycles"] - base != row["added"]:
+            found.append(f"{name}: run of {row['cycles']} cycles, {row['cycles'] - base} more "
+                         f"than at level 0, THR_ADDED {row['added']}")
+        expected = loads * measurement["chain_length"] * row["gap"]
+        if level < 3 and row["added"] != expected:
+            found.append(f"{name}: THR_ADDED {row['added']}, expected {expected}")
+        if level == 3 and (row["hold_pulses"] > 1 or row["added"] < row["hold_cycles"] // 2):
+            found.append(f"{name}: {row['hold_pulses']} shift pulses in the first "
+                         f"{row['hold_cycles']} cycles of the hold, THR_ADDED {row['added']}")
     return found
 
 
@@ -192,7 +297,7 @@ def report(measurement):
                      f"{signature:>10}")
     target = target_row(m)
     verdict = "met" if target["rtl"] <= TOGGLE_TARGET else "MISSED"
-    found = problems(m)
+    found = problems(m) + throttle_problems(m)
     lines += [
         "",
         f"Target          {target['rtl']:.2%} at fill {target['name']} against at most "
@@ -201,6 +306,24 @@ def report(measurement):
                                  else "FINDINGS"),
     ]
     lines += [f"                {problem}" for problem in found]
+    lines += [
+        "",
+        f"Throttled runs at fill {ref.FILL_NAMES[TARGET_FILL]}, level set by SUPPLY_LEVEL with "
+        f"mon_vdd_warn high, GAP_1 {THROTTLE_GAPS[1]}, GAP_2 {THROTTLE_GAPS[2]}",
+        f"{'Level':<6} {'Gap':>4} {'Per shift':>10} {'Per clk':>9} {'Cycles':>8} "
+        f"{'THR_ADDED':>10} {'Signature':>10}",
+    ]
+    for row in m["levels"]:
+        signature = "match" if row["signature"] == row["model_signature"] and not row["failed"] \
+            else "DIFFER"
+        lines.append(f"{row['level']:<6} {row['gap']:>4} {row['per_shift']:10.3%} "
+                     f"{row['per_clk']:9.3%} {row['cycles']:>8} {row['added']:>10} "
+                     f"{signature:>10}")
+    for row in m["levels"]:
+        if row["held_per_clk"] is not None:
+            lines.append(f"Level 3 held    {row['held_per_clk']:.3%} per clk cycle over the first "
+                         f"{row['hold_cycles']} cycles after START ({row['hold_pulses']} shift "
+                         "pulses), then released by the warning")
     lines.append(f"Run time        {m['seconds']:.0f} s, of which {m['simulation_seconds']:.0f} s "
                  f"Verilator build and simulation")
     return "\n".join(lines) + "\n"
@@ -221,7 +344,8 @@ def main(argv=None):
     log(f"written to {path}")
 
     # Fail the make target on a miss or a finding, after the report is out
-    if target_row(measurement)["rtl"] > TOGGLE_TARGET or problems(measurement):
+    if target_row(measurement)["rtl"] > TOGGLE_TARGET or problems(measurement) \
+            or throttle_problems(measurement):
         log("the toggle target is missed or the RTL disagrees with the model")
         return 1
     return 0

@@ -14,6 +14,12 @@ from dv.model import regs
 CLOCK_PERIOD_NS = 16
 POLL_CYCLES = 512
 ACK_DELAY_CYCLES = 4
+TOGGLE_SPACING = 8
+
+# Throttle registers read back after a throttled run
+THR_RUN = 0x7414
+THR_ADDED = 0x7418
+THR_MAX_LEVEL_MASK = 0x3
 
 
 def counter(handle):
@@ -35,6 +41,29 @@ async def acknowledge_resets(dut):
         dut.rst_ack.value = history[-1]
 
 
+class BusyCycles:
+    """Counts the clk cycles in which the sequencer is busy."""
+
+    def __init__(self, dut):
+        self.count = 0
+        cocotb.start_soon(self.watch(dut))
+
+    async def watch(self, dut):
+        busy = dut.u_lbist.seq_busy
+        while True:
+            await RisingEdge(dut.clk)
+            if busy.value.is_resolvable and int(busy.value):
+                self.count += 1
+
+
+async def convert(dut, code):
+    """Give the block one temperature conversion, with the code set before the toggle."""
+    await FallingEdge(dut.clk)
+    dut.mon_temp_code.value = code
+    dut.mon_temp_toggle.value = int(dut.mon_temp_toggle.value) ^ 1
+    await ClockCycles(dut.clk, TOGGLE_SPACING)
+
+
 LOGGER = logging.getLogger("cocotb.toggle")
 
 
@@ -46,14 +75,23 @@ async def read(host, address):
     return int.from_bytes(await host.read(address), "little")
 
 
-async def run_session(dut, host, run, cycle_limit):
+async def run_session(dut, host, run, cycle_limit, busy):
     """Program one run, start it and wait for done. Returns what the run left behind."""
     for address, data in run["writes"]:
         await host.write(address, data)
     pulses_before, bad_before, toggles_before = counters(dut)
+    busy_before = busy.count
 
-    # Start and poll for done
+    # Start, hold a level 3 run for its hold cycles, and poll for done
     await host.write(regs.CTRL, regs.START_KEY)
+    held = dict(hold_pulses=0, hold_toggles=0, hold_cycles=0)
+    if run["hold_cycles"]:
+        await ClockCycles(dut.clk, run["hold_cycles"])
+        pulses, _, toggles = counters(dut)
+        held = dict(hold_pulses=pulses - pulses_before, hold_toggles=toggles - toggles_before,
+                    hold_cycles=busy.count - busy_before)
+        await FallingEdge(dut.clk)
+        dut.mon_vdd_warn.value = 0
     cycles = 0
     sticky = 0
     while not sticky & regs.STICKY_DONE:
@@ -64,18 +102,27 @@ async def run_session(dut, host, run, cycle_limit):
             f"fill {run['fill']}: configuration error {await read(host, regs.ERROR_INFO):#x}"
         assert cycles < cycle_limit, f"fill {run['fill']}: no done after {cycles} cycles"
 
-    # Read the record and clear the sticky bits for the next run
+    # Read the record and the throttle counters, and clear the sticky bits for the next run
     record = [await read(host, regs.result_address(0, 4 * word)) for word in range(8)]
+    added = await read(host, THR_ADDED)
+    max_level = await read(host, THR_RUN) & THR_MAX_LEVEL_MASK
     await host.write(regs.STICKY, regs.STICKY_MASK)
     pulses, bad_pulses, toggles = counters(dut)
+    if run["hold_cycles"]:
+        await FallingEdge(dut.clk)
+        dut.mon_vdd_warn.value = 1
     return dict(
         fill=run["fill"],
+        level=run["level"],
         pulses=pulses - pulses_before,
         toggles=toggles - toggles_before,
         bad_pulses=bad_pulses - bad_before,
         sticky=sticky,
         record=record,
-        cycles=cycles,
+        cycles=busy.count - busy_before,
+        added=added,
+        max_level=max_level,
+        **held,
     )
 
 
@@ -109,13 +156,22 @@ async def toggle_runs(dut):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     cocotb.start_soon(acknowledge_resets(dut))
+    busy = BusyCycles(dut)
     await ClockCycles(dut.clk, 4)
 
-    # One run per fill setting
+    # Take a cool code and raise the warning, which act only while throttling is enabled
+    await convert(dut, 0)
+    await FallingEdge(dut.clk)
+    dut.mon_vdd_warn.value = 1
+    await ClockCycles(dut.clk, 4)
+
+    # One run per fill setting, then one per throttle level
     results = []
     for run in plan["runs"]:
-        result = await run_session(dut, host, run, plan["cycle_limit"])
-        log(f"fill {run['fill']}: {result['pulses']} shift pulses, {result['toggles']} cell "
-            f"toggles, sticky {result['sticky']:#x}, about {result['cycles']} cycles")
+        result = await run_session(dut, host, run, plan["cycle_limit"], busy)
+        label = f"fill {run['fill']}" + ("" if run["level"] is None else f", level {run['level']}")
+        log(f"{label}: {result['pulses']} shift pulses, {result['toggles']} cell toggles, "
+            f"sticky {result['sticky']:#x}, {result['cycles']} busy cycles, THR_ADDED "
+            f"{result['added']}")
         results.append(result)
         results_path.write_text(json.dumps(results, indent=1))
