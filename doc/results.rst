@@ -54,6 +54,10 @@ channels, 32-bit PRPG and MISR) with the reference CUT, unless a row says otherw
      - at most 25% with fill on
      - 48.8% / 26.9% / 15.4% / 9.3% / 5.6%
      - ``make toggle``
+   * - Mean scan-cell toggle per ``clk`` cycle at fill 15/16, throttle level 0 / 1 / 2 (``GAP_1`` 2, ``GAP_2`` 6) / 3 held, against 5.6% per shift cycle at every level
+     - none
+     - 2.75% / 1.39% / 0.70% / 0.00%
+     - ``make toggle``
 
 The coverage headline runs three domains with three aligned capture pulses, every test
 point enabled, and the X cells masked by the mask LFSR in five listed X slices (2.59% of
@@ -586,11 +590,6 @@ Missed targets and coverage
 
 * At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
-* The throttled runs of ``make toggle`` do not throttle yet, because the sequencer and
-  the shift controller do not take the level in force, so each level gives the run length
-  of level 0 and ``THR_ADDED`` stays 0. ``make toggle`` reports this as a finding, and its
-  test ``test_throttled_toggle_matches_model`` is marked as an expected failure until the
-  controllers throttle.
 * In top-up sessions of the small build at ``DIV`` 2 the default INIT is 8 cycles, which
   meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
   until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives

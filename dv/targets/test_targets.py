@@ -60,9 +60,6 @@ def test_toggle_matches_model(toggle_measurement):
     assert not found, "; ".join(found)
 
 
-# Strict, so the marker must go once the controllers throttle the run
-@pytest.mark.xfail(strict=True, reason="the sequencer and the shift controller do not throttle "
-                   "yet, because seq_thr_run and shift_thr_wait are tied low at the top level")
 def test_throttled_toggle_matches_model(toggle_measurement):
     found = toggle.throttle_problems(toggle_measurement)
     assert not found, "; ".join(found)
