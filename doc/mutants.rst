@@ -7,13 +7,14 @@ one-line fault in one RTL unit, given as the old and the new text of one line, t
 with the test that must catch it. A row is only ever applied to a copy of the sources in
 the build folder. The product has no switch, define or parameter that enables a mutant.
 
-The table holds 65 rows, 35 in control logic and 30 in data logic. The first draw gave
+The table holds 70 rows, 40 in control logic and 30 in data logic. The first draw gave
 30 rows over the logic BIST units. A second draw appended 10 rows over the memory BIST
 units, a third 10 rows over the streaming units (``bdf_ssn_node``,
 ``bdf_async_fifo``, ``bdf_ssn_link``, ``bdf_ssn`` and ``bdf_regfile_stream``), and a
 fourth 10 rows over the units of the run of one domain (``bdf_seq``, ``bdf_seq_check``,
 ``bdf_occ``, ``bdf_shift_ctrl`` and ``bdf_xmask``, see `Drawing the table`_). A fifth
-draw appended 5 rows over the throttle unit ``bdf_throttle``. A row
+draw appended 5 rows over the throttle unit ``bdf_throttle``, and a sixth 5 rows over the
+throttle parts of ``bdf_shift_ctrl``, ``bdf_seq`` and ``bdf_seq_check``. A row
 leaves the table only if it no longer builds or its line is gone, and later draws only
 append rows.
 
@@ -210,7 +211,7 @@ configuration. The files of the memory collar (those in ``rtl/bdf_mbist_collar.f
 not part of the block, so a row in one of them is linted with ``make lint-collar`` in the
 copy instead, which runs Verilator and slang at both ends of the collar's parameter
 ranges. A row that fails is dropped and the next line of the shuffle is taken. None of
-the 65 rows failed.
+the 70 rows failed.
 
 You append rows with ``python3 dv/mutants/draw.py --add N``. The new rows go to the class
 with fewer rows first and never reuse a line or the text of a line already in the table.
@@ -272,6 +273,19 @@ The file held 41 candidate lines, all in control logic, because every line of th
 that an operator applies to holds a comparison, a logical operator or an addition, or
 drives a one-bit signal. The two data rows that the balance asked for therefore went to
 control. The unit bench at ``TEMP_WIDTH`` 6 kills each of the five rows.
+
+The rows M66 to M70 were drawn over the lines that shift throttling added to the
+controllers with::
+
+   python3 dv/mutants/draw.py --add 5 --files rtl/bdf_shift_ctrl.v rtl/bdf_seq.v \
+       rtl/bdf_seq_check.v \
+       --lines 'thr_|therm|throttle|crit_req|shift_gap_[12]_|shift_gap_first|shift_pulse_late|shift_last_point'
+
+The expression takes the names that only the throttle parts of the three files use. The
+files held 49 such lines, all in control logic, so the five rows are control rows. The
+sequencer bench ``dv/units/seq`` kills M67. M66, M68 and M70 survive ``dv/units/occ``
+and M69 survives ``dv/units/seq``, because neither bench runs a throttled run, so the
+four rows have status ``survived`` until a top-level throttle test is run against them.
 
 Chosen faults
 =============

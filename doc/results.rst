@@ -590,6 +590,10 @@ Missed targets and coverage
 
 * At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
+* The mutant rows M66, M68 and M70 in the throttle parts of ``bdf_shift_ctrl`` and M69
+  in the throttle timeout check of ``bdf_seq_check`` survive the unit benches, which run
+  no throttled run. They have status ``survived`` until the top-level throttle tests are
+  run against them.
 * In top-up sessions of the small build at ``DIV`` 2 the default INIT is 8 cycles, which
   meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
   until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives
