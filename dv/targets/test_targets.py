@@ -60,6 +60,11 @@ def test_toggle_matches_model(toggle_measurement):
     assert not found, "; ".join(found)
 
 
+def test_throttled_toggle_matches_model(toggle_measurement):
+    found = toggle.throttle_problems(toggle_measurement)
+    assert not found, "; ".join(found)
+
+
 def test_stuck_at_coverage(fault_sample):
     result = fault_sample
     assert result["stuck_at"] >= faults.STUCK_AT_TARGET, \
