@@ -100,6 +100,11 @@ the result chain.
   pattern period.
 - In-field test of one domain, in which the safety CPU tests the logic of one clock domain
   while the car drives and every other domain keeps its clock, its state and its function.
+- Shift throttling by the on-die temperature sensor and the supply monitor. At level 1 or
+  2 every shift period of a BIST load is stretched by `GAP_1` or `GAP_2` idle cycles, at
+  level 3 shifting holds with the gates closed, and a critical or stale temperature code
+  aborts the run. Signatures, records and launch-to-capture intervals equal those of the
+  unthrottled run, and capture windows are never stretched.
 
 ## Using it
 
@@ -162,6 +167,7 @@ the known issues.
 | Pattern overhead beyond the longest chain, small build, DIV 2 / 4 / 8 | at most 4 shift cycles | 3.00 / 1.75 / 1.12, and 4.00 / 4.00 / 2.00 in top-up sessions | `make test` |
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` |
 | Mean scan-cell toggle per shift cycle, hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 26.9% (missed) / 15.4% / 9.3% / 5.6% | `make toggle` |
+| Mean scan-cell toggle per clk cycle at throttle level 0 / 1 / 2 / 3 (held), hold 15/16, `GAP_1` 2, `GAP_2` 6 | none | 2.75% / 1.39% / 0.70% / 0.00% | `make toggle` |
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% / 99.5% | `make coverage` |
 | Cover points of the test plan | every point hit | 168 of 168 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 20 of 20 | `make formal` |
