@@ -33,6 +33,19 @@ def test_conversion_edges():
     progress("conversion at e0 10 gives the code at 12 and level 2 at 14")
 
 
+def test_toggle_high_at_reset():
+    # A toggle already high when the unit leaves reset at edge 5 counts as a change at 5
+    model = throttle.ThrottleUnit(10, first_edge=5, toggle_at_reset=1, code_at_reset=250)
+    model.configure(5, CONFIG)
+    model.convert(30, 120)
+    trace = model.trace(60)
+    assert trace.changes("code", 5, 60) == [7, 32]
+    assert trace.value("code", 7) == 250 and trace.value("code", 32) == 120
+    assert trace.changes("valid", 5, 60) == [7]
+    assert trace.level(8) == 3 and trace.level(9) == 2 and trace.level(34) == 1
+    progress("toggle high at reset: code 250 taken at 7, level 2 at 9, then code 120 at 32")
+
+
 def test_hysteresis_edges():
     # Walk the code across TH_1 and back past its hysteresis edge
     model = unit()

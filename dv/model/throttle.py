@@ -92,14 +92,18 @@ class ThrottleUnit:
     toggle level, and its code, which the sensor sets with the toggle and holds. A warning
     change is given by its e0 and new level. configure(K, config) gives the register values
     from the cycle that begins at edge K, the edge at which the register file takes the
-    write.
+    write. toggle_at_reset and code_at_reset are the port values that the unit finds when
+    it leaves reset, before the first conversion given here.
     """
 
-    def __init__(self, temp_width=regs.TEMP_WIDTH_DEFAULT, first_edge=0):
+    def __init__(self, temp_width=regs.TEMP_WIDTH_DEFAULT, first_edge=0, toggle_at_reset=0,
+                 code_at_reset=0):
         if not 6 <= temp_width <= 16:
             raise ValueError(f"TEMP_WIDTH {temp_width} is outside 6 to 16")
         self.width = temp_width
         self.first_edge = first_edge
+        self.toggle_at_reset = int(bool(toggle_at_reset))
+        self.code_at_reset = code_at_reset
         self.configs: List[Tuple[int, ThrottleConfig]] = []
         self.conversions: List[Tuple[int, int]] = []
         self.warnings: List[Tuple[int, int]] = []
@@ -131,11 +135,12 @@ class ThrottleUnit:
     # Port values as the first synchronizer flops and the code register sample them
 
     def toggle_in(self, edge):
-        return bisect_right([e0 for e0, _ in self.conversions], edge) % 2
+        changes = bisect_right([e0 for e0, _ in self.conversions], edge)
+        return (self.toggle_at_reset + changes) % 2
 
     def code_in(self, edge):
         index = bisect_right([e0 for e0, _ in self.conversions], edge) - 1
-        return self.conversions[index][1] if index >= 0 else 0
+        return self.conversions[index][1] if index >= 0 else self.code_at_reset
 
     def warn_in(self, edge):
         index = bisect_right([e0 for e0, _ in self.warnings], edge) - 1
