@@ -13,15 +13,19 @@ GROUPS = {
     "throttle_check": ("small", ["ThrottleCheckTest", "ThrottleSensorClockTest"]),
     "throttle_divs": ("small", ["ThrottleDivTest"]),
     "throttle_topup": ("small", ["ThrottleTopUpTest"]),
+    "throttle_resets": ("small", ["ThrottleResetTest"]),
+    "throttle_tap": ("small", ["ThrottleTapTest"]),
+    "throttle_twin": ("small", ["ThrottleTwinTest"]),
 }
 
 # Groups that run in make regress only
 REGRESS_GROUPS = ()
 
 # Groups that fail on the present RTL, with the reason
-THROTTLE_MISSING = ("the shift controller and the sequencer do not throttle yet: no wait cycles, "
-                    "no thermal abort, no codes 29 to 31 and THR_RUN stays 0")
-KNOWN_FAILURES = {name: THROTTLE_MISSING for name in GROUPS if name != "throttle_topup"}
+KNOWN_FAILURES = {
+    "throttle_changes": ("the sequencer checker stops the simulation at the thermal abort, because "
+                         "it takes abort source 5 for an illegal value"),
+}
 
 
 @pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES, REGRESS_GROUPS))

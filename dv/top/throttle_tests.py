@@ -5,11 +5,16 @@ from cocotb.triggers import Timer
 import pyuvm
 
 from dv.model import config_check, regs, throttle, timeline
+from dv.model.build_params import domain_tables
 from dv.model.regs import Globals, ThrottleConfig
+from dv.top.jtag_agent import STATUS_DONE
+from dv.top.jtag_tests import JtagTest
 from dv.top.run_check import RunChecker, SessionPlan
-from dv.top.tb_env import HALF_PERIOD_PS, current_cycle, edge_time, wait_cycles, wait_until
+from dv.top.tb_env import (CLOCK_PERIOD_PS, HALF_PERIOD_PS, RegisterMirror, current_cycle,
+                           edge_time, read_value, wait_cycles, wait_until)
 from dv.top import top_tests
 from dv.top.top_tests import SIM_TIMEOUT_MS, BdfTest
+from dv.top.twin_tests import TwinTest
 
 # Thresholds well inside every TEMP_WIDTH from 6 bits
 TH_1, TH_2, TH_3, TH_CRIT, HYST = 10, 20, 30, 40, 3
@@ -19,6 +24,10 @@ BASE_CONFIG = ThrottleConfig(enable=1, gap_1=3, gap_2=7, th_1=TH_1, th_2=TH_2, t
                              th_crit=TH_CRIT, hyst=HYST, supply_level=2, supply_hold=20)
 FIRST_CONVERSION_GAP = 12
 TIMEOUT_UNIT = 1024
+
+# The reset synchronizer lets go at the second edge after rst_n rises, and the unit's
+# flops take their first values at the edge after that
+RESET_RELEASE_EDGES = 3
 
 
 class ThrottleChecker(RunChecker):
@@ -562,3 +571,245 @@ class ThrottleTopUpTest(ThrottleTest, top_tests.TopUpTest):
         self.with_goldens(run, sessions)
         await self.run_and_check(run, sessions, label)
         await self.read_counters()
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ThrottleResetTest(ThrottleTest):
+    """The first APB access after rst_n with throttling enabled before it, START before the
+    first conversion after rst_n, and a toggle already high when rst_n is released."""
+
+    async def reset_block(self, toggle=None, code=None):
+        """Pulse rst_n, with the sensor ports set while it is low, and restart the model."""
+        dut = cocotb.top
+        await wait_cycles(1)
+        dut.rst_n.value = 0
+        self.mirror.reset()
+        if toggle is not None:
+            dut.mon_temp_code.value = code
+            dut.mon_temp_toggle.value = toggle
+            self.toggle = toggle
+        await wait_cycles(4)
+        dut.rst_n.value = 1
+        release = current_cycle()
+        self.mirror.reset()
+        self.unit = throttle.ThrottleUnit(self.width, first_edge=release + RESET_RELEASE_EDGES,
+                                          toggle_at_reset=self.toggle,
+                                          code_at_reset=read_value(dut.mon_temp_code))
+        self.words = {}
+        return release
+
+    async def first_status(self, release, label):
+        """Read THR_STATUS in the first cycle that the block accepts. The unit's first edge
+        is known to one edge only, so the value may be any that the model gives during the
+        access."""
+        transfer = await self.regs.access(False, regs.THR_STATUS, at_edge=release + 2)
+        trace = self.unit.trace(transfer.complete_edge + 1)
+        values = {trace.status(edge) for edge in range(release + 2, transfer.complete_edge + 1)}
+        self.expect(not transfer.pslverr and transfer.prdata in values,
+                    f"{label}: THR_STATUS {transfer.prdata:#010x}, modelled "
+                    f"{sorted(hex(v) for v in values)}")
+        self.progress(f"{label}: THR_STATUS {transfer.prdata:#010x} at edge {release + 2}")
+
+    async def scenario(self):
+        await self.configure(BASE_CONFIG)
+        await self.settle(CODE_OF_LEVEL[1])
+        await self.check_status("level 1 before rst_n")
+
+        # First access a read of THR_STATUS, with the toggle left high through rst_n
+        release = await self.reset_block()
+        await self.first_status(release, "first read after rst_n")
+        await self.configure(BASE_CONFIG)
+        await wait_cycles(FIRST_CONVERSION_GAP)
+        await self.check_status("toggle left high through rst_n")
+
+        # First access the write that enables throttling, then START before any conversion,
+        # with the toggle falling while rst_n is low, which is no change
+        release = await self.reset_block(toggle=0, code=CODE_OF_LEVEL[1])
+        ctrl = BASE_CONFIG.words(self.params)[regs.THR_CTRL]
+        transfer = await self.regs.write(regs.THR_CTRL, ctrl, at_edge=release + 2)
+        self.expect(not transfer.pslverr, "the write of THR_CTRL in the first cycle was refused")
+        self.words[regs.THR_CTRL] = ctrl
+        self.unit.configure(transfer.complete_edge - 1, ThrottleConfig.from_words(self.words))
+        await self.regs.read(regs.THR_CTRL)
+        await self.configure(BASE_CONFIG)
+        await self.check_status("enabled in the first write after rst_n")
+        run, sessions = self.run_config()
+        await self.refused(run, sessions, "START before the first conversion",
+                           config_check.THR_STALE)
+
+        # Toggle high and code at level 2 while rst_n is low
+        release = await self.reset_block(toggle=1, code=CODE_OF_LEVEL[2])
+        await wait_cycles(release + 2 - current_cycle())
+        await self.configure(BASE_CONFIG)
+        await wait_cycles(FIRST_CONVERSION_GAP)
+        await self.check_status("toggle high at release")
+        edge = current_cycle()
+        trace = self.unit.trace(edge)
+        self.expect(trace.value("valid", edge) and trace.level(edge) == 2,
+                    "the model did not take the code of a toggle high at release")
+        await self.refused(run, sessions, "toggle high at release, no timeout",
+                           config_check.THR_TIMEOUT, timeout=0)
+
+        # The next conversion is the toggle's fall
+        await self.settle(CODE_OF_LEVEL[1])
+        await self.check_status("toggle falls after release")
+
+    async def refused(self, run, sessions, label, code, **fields):
+        if fields:
+            run = Globals(**{**run.__dict__, **fields})
+        await ThrottleCheckTest.refused(self, run, sessions, label, code)
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ThrottleTapTest(ThrottleTest, JtagTest):
+    """A run started through the TAP, held at level 3 and ended by a TAP reset, and the
+    first bridge access after each TAP reset with throttling enabled."""
+
+    async def jtag_scenario(self):
+        await self.configure(BASE_CONFIG)
+        run, sessions = self.run_config(div_sel=0, patterns=2,
+                                        irq_en=regs.STICKY_DONE | regs.STICKY_ABORTED)
+        await self.settle(CODE_OF_LEVEL[0])
+        self.spacing = await self.spacing_of(run, sessions, "TAP run")
+
+        # First bridge access after each TAP reset, a read of THR_STATUS, then a write
+        await self.settle(CODE_OF_LEVEL[2])
+        for kind in ("trst_n", "tms"):
+            await self.tap_reset(kind)
+            await self.bridge_status(f"first bridge access after {kind}")
+            await self.bridge_write(regs.THR_CTRL, self.words[regs.THR_CTRL])
+            await self.check_status(f"after {kind}")
+
+        # Hold load 0 at level 3 and reset the TAP in the held period
+        await self.settle(CODE_OF_LEVEL[3])
+        self.mirror.IDLE_STATUS_MASK = RegisterMirror.IDLE_STATUS_MASK & ~regs.STATUS_FROM_TAP
+        self.tap_start = True
+        try:
+            schedule, result = await self.throttled_run(
+                run, sessions, self.spacing, "TAP reset in a held period",
+                stimulus=self.trst_in_hold, source="tap",
+                pending=lambda start: [self.trst_edge + d for d in (3, 4, 5)])
+        finally:
+            del self.mirror.IDLE_STATUS_MASK
+            self.tap_start = False
+        self.expect(schedule.cut_edge is not None, "the TAP reset missed the held period")
+        self.expect(result.abort_source == regs.ABORT_TAP_RESET, "abort source is not the TAP reset")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        await self.settle(CODE_OF_LEVEL[0])
+
+    tap_start = False
+
+    async def start(self):
+        """START through the bridge while tap_start is set. The edge that took it is found from the first shift
+        pulse, which follows it by the lead that the APB-started run measured."""
+        if not self.tap_start:
+            return await super().start()
+        edge = await self.bridge_start()
+        on_edge = await self.wait_test_mode(edge - 8)
+        anchor = await self.next_pulse(on_edge)
+        self.last_start = anchor - self.spacing.lead
+        self.progress(f"bridge START, first shift pulse at {anchor}")
+        return self.last_start
+
+    async def trst_in_hold(self, start_edge):
+        """Pull trst_n low 5.3 ns after an edge T inside the hold of load 0, which lasts
+        until the abort, so T can follow the bridge START scans."""
+        self.trst_edge = max(start_edge + self.spacing.lead + 60, current_cycle() + 20)
+        await wait_until(edge_time(self.trst_edge) + 5300)
+        await self.driver.assert_trst()
+        await self.driver.idle(4)
+        await self.driver.release_trst()
+        await self.driver.run_ticks([(0, 0)])
+
+    async def tap_reset(self, kind):
+        if kind == "trst_n":
+            await self.driver.assert_trst()
+            await self.driver.idle(4)
+            await self.driver.release_trst()
+        else:
+            await self.driver.reset_tms()
+        await self.driver.run_ticks([(0, 0)])
+
+    async def bridge_status(self, label):
+        """Read THR_STATUS through SIB 9, where the model holds it still, and compare."""
+        first = current_cycle()
+        segment = await self.bridge_read(regs.THR_STATUS, label=label)
+        last = current_cycle()
+        trace = self.unit.trace(last + 1)
+        values = {trace.status(edge) for edge in range(first, last + 1)}
+        self.expect(segment.status == STATUS_DONE and values == {segment.data},
+                    f"{label}: THR_STATUS {segment.data:#010x}, status {segment.status_name}, "
+                    f"modelled {sorted(hex(v) for v in values)}")
+        self.progress(f"{label}: THR_STATUS {segment.data:#010x} through the bridge")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ThrottleTwinTest(TwinTest):
+    """A throttled run of one domain at level 2, and one held at level 3 and released,
+    with every other domain compared with the mission twin in every cycle."""
+
+    RELEASE_CYCLES = 400
+
+    async def start_run(self, domains, scope_domain=None):
+        """Program TIMEOUT after the run, since code 31 refuses a throttled run without it."""
+        writes = self.regs.write_all
+
+        async def with_timeout(pairs):
+            await writes([(addr, 16 if addr == regs.TIMEOUT else data) for addr, data in pairs])
+        self.regs.write_all = with_timeout
+        try:
+            return await super().start_run(domains, scope_domain)
+        finally:
+            del self.regs.write_all
+
+    async def convert(self, code):
+        """One conversion on a falling edge, then time for the level to follow it."""
+        dut = cocotb.top
+        await wait_cycles(1)
+        dut.mon_temp_code.value = code
+        self.toggle ^= 1
+        dut.mon_temp_toggle.value = self.toggle
+        await wait_cycles(FIRST_CONVERSION_GAP)
+
+    async def scenario(self):
+        twin = self.env.twin
+        self.toggle = 0
+        domain = 1
+        others = self.all_domains & ~(1 << domain)
+        length = domain_tables(self.params)["DOMAIN_CHAIN_LEN"][domain]
+        await self.regs.write_all(list(regs.throttle_writes(BASE_CONFIG, self.params)))
+        await self.expect_equal(self.all_domains, 200, "before the throttled runs")
+
+        for label, code, release in (("level 2", CODE_OF_LEVEL[2], None),
+                                     ("held at level 3", CODE_OF_LEVEL[3], CODE_OF_LEVEL[1])):
+            await self.convert(code)
+            twin.enable(self.all_domains)
+            start_edge = await self.start_run(1 << domain, scope_domain=domain)
+            if release is not None:
+                await wait_cycles(self.RELEASE_CYCLES)
+                await self.convert(release)
+            idle_edge = await self.wait_idle()
+            counts = twin.counts()
+            twin.disable()
+            self.progress(f"{label}: START at {start_edge}, idle at {idle_edge}, cycles "
+                          f"differing from the twin {counts}")
+            self.expect(not any(counts[d] for d in range(len(counts)) if (others >> d) & 1),
+                        f"{label}: other domains differed from the twin {counts}")
+            self.expect(counts[domain] > 0, f"{label}: the domain never differed from the twin")
+
+            # Added cycles from the period rule, every load of the 2-pattern session
+            run_word = await self.regs.read(regs.THR_RUN)
+            added = await self.regs.read(regs.THR_ADDED)
+            constant = 3 * length * BASE_CONFIG.gap(2)
+            if release is None:
+                self.expect(run_word == 2 | regs.THR_THROTTLED and added == constant,
+                            f"{label}: THR_RUN {run_word:#x}, THR_ADDED {added}, expected "
+                            f"{2 | regs.THR_THROTTLED:#x} and {constant}")
+            else:
+                self.expect(run_word == 3 | regs.THR_THROTTLED
+                            and added > self.RELEASE_CYCLES // 2,
+                            f"{label}: THR_RUN {run_word:#x}, THR_ADDED {added}, expected "
+                            f"{3 | regs.THR_THROTTLED:#x} and more than the hold")
+            self.progress(f"{label}: THR_RUN {run_word:#x}, THR_ADDED {added}")
+            await self.convert(CODE_OF_LEVEL[0])
+            await self.expect_equal(self.all_domains, 1000, f"after the run {label}")
