@@ -631,16 +631,17 @@ Missed targets and coverage
 Shift throttling
 ----------------
 
-* Every group of ``dv/top/test_throttle.py`` but ``throttle_topup`` fails on the present
-  RTL and is marked as an expected failure, because the shift controller and the
-  sequencer do not throttle yet.
-  The runs see no wait cycles, no thermal abort and no codes 29 to 31, and ``THR_RUN``
-  stays 0. The ``THR_STATUS`` reads and the unthrottled runs of these groups match the
-  model.
-* The top-level throttle tests do not yet cover the TAP reset in a held period, a run of
-  one domain, a stream run that throttles, or the first APB and TAP access after each
-  reset with throttling on. ``throttle_topup`` passes on the present RTL only because
-  nothing throttles yet, and it becomes a real check once the controllers do.
+* ``throttle_changes`` fails and is marked as an expected failure. The thermal abort of
+  ``ThrottleAbortTest`` trips ``seq_abort_source_legal`` in the sequencer checker, which
+  allows abort sources up to 4 only, and the ``$stop`` ends the simulation. Source 5 is
+  legal, so the checker needs the new limit. ``ThrottleChangeTest`` in the same group
+  passes.
+* No stream run is tested with throttling on. The re-run at ``DIV`` 2 with a full
+  transmit FIFO and the top-up with an empty receive FIFO, at levels 2 and 3, are still
+  to be added, so the rule that throttling never applies to a tester session is checked
+  by the top-up run of ``throttle_topup`` alone.
+* ``ThrottleTwinTest`` checks the added cycles of its held run only by a lower bound and
+  ``THR_RUN``, because it has no exact-cycle schedule.
 * The exact-cycle tests take the ABORT key and the timeout as pending at one of two
   edges, because the edge that accepts START or the key is not observed at the ports.
   The test takes the edge whose schedule gives the observed stop.
