@@ -284,8 +284,16 @@ controllers with::
 The expression takes the names that only the throttle parts of the three files use. The
 files held 49 such lines, all in control logic, so the five rows are control rows. The
 sequencer bench ``dv/units/seq`` kills M67. M66, M68 and M70 survive ``dv/units/occ``
-and M69 survives ``dv/units/seq``, because neither bench runs a throttled run, so the
-four rows have status ``survived`` until a top-level throttle test is run against them.
+and M69 survives ``dv/units/seq``, because neither bench runs a throttled run. The
+``throttle_levels`` group of ``dv/top/test_throttle.py`` kills M68 and M70, and the
+``throttle_check`` group kills M69 with its refusal of code 31.
+
+M66 gives the register that marks the cycle after a shift pulse the reset value 1, and it
+survives ``throttle_levels``. The register only selects which copy of the level a
+throttled slice decision reads, and every throttled period begins with a shift pulse
+that writes the copy before the first decision reads it, so the row is most likely
+equivalent to the design. No equivalence proof has been run on it, and it keeps the
+status ``survived``.
 
 Chosen faults
 =============

@@ -225,9 +225,9 @@ of which beats the headline by more than the sampling margin.
      - proved
      - proved, unbounded (``abc pdr``), with planted faults F25 to F29 caught
      - ``make formal`` (``domain_scope``, ``domain_clock``, ``domain_scan``, ``domain_points``)
-   * - Mutants, 60 drawn one-line faults (10 in the memory BIST units, 10 in the streaming units, 10 in the units of the run of one domain) and one chosen exit-order fault (deliberate test bugs, applied to copies)
+   * - Mutants, 70 drawn one-line faults (10 in the memory BIST units, 10 in the streaming units, 10 in the units of the run of one domain, 10 in the throttle unit and the throttle parts of the controllers) and one chosen exit-order fault (deliberate test bugs, applied to copies)
      - killed or proved equivalent, at most two waived
-     - 49 drawn rows and the chosen row killed, 9 proved equivalent by eqy, M09 and M17 waived
+     - 58 drawn rows and the chosen row killed, 9 proved equivalent by eqy, M09 and M17 waived, M66 survived (missed)
      - ``make mutants``
 
 .. list-table:: Synthesis and timing before placement
@@ -560,7 +560,7 @@ regress table moved to ``make regress``, and it has not been timed on the presen
      - about 6 min
      - about 6 min
    * - ``make mutants``
-     - the 49 ``ci`` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (see Mutation testing)
+     - the 58 ``ci`` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (see Mutation testing)
      - 10 min 39 s for the rows and 8 min 28 s for the proofs
      - 4 min 57 s for the rows and 7 min 58 s for the proofs
    * - ``.ci/run``
@@ -599,10 +599,9 @@ Missed targets and coverage
 
 * At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
-* The mutant rows M66, M68 and M70 in the throttle parts of ``bdf_shift_ctrl`` and M69
-  in the throttle timeout check of ``bdf_seq_check`` survive the unit benches, which run
-  no throttled run. They have status ``survived`` until the top-level throttle tests are
-  run against them.
+* The mutant row M66 in the throttle part of ``bdf_shift_ctrl`` survives the top-level
+  throttle tests. It is most likely equivalent to the design (see Mutation testing), but
+  no equivalence proof has been run on it.
 * In top-up sessions of the small build at ``DIV`` 2 the default INIT is 8 cycles, which
   meets the 4-shift-cycle overhead but leaves the ring with only 16 + 2t channel bits
   until slice 8. Its first-solve encoding is therefore 92.8%, where an INIT of 16 gives
@@ -639,11 +638,6 @@ Missed targets and coverage
 Shift throttling
 ----------------
 
-* ``throttle_changes`` fails and is marked as an expected failure. The thermal abort of
-  ``ThrottleAbortTest`` trips ``seq_abort_source_legal`` in the sequencer checker, which
-  allows abort sources up to 4 only, and the ``$stop`` ends the simulation. Source 5 is
-  legal, so the checker needs the new limit. ``ThrottleChangeTest`` in the same group
-  passes.
 * No stream run is tested with throttling on. The re-run at ``DIV`` 2 with a full
   transmit FIFO and the top-up with an empty receive FIFO, at levels 2 and 3, are still
   to be added, so the rule that throttling never applies to a tester session is checked

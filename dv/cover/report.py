@@ -14,8 +14,8 @@ if str(REPO_ROOT) not in sys.path:
 
 from dv.common.runner import build_root, run_name_of  # noqa: E402
 from dv.top import (  # noqa: E402
-    test_domain, test_jtag, test_mbist, test_mbist_resets, test_rerun, test_stream, test_top,
-    test_twin)
+    test_domain, test_jtag, test_mbist, test_mbist_resets, test_rerun, test_stream, test_throttle,
+    test_top, test_twin)
 from dv.top.builds import BUILDS, STREAM_BUILDS, STREAM_TOPLEVEL, TOPLEVEL  # noqa: E402
 
 TARGET_PERCENT = 90.0
@@ -68,7 +68,7 @@ def expected_runs():
     for build_name, tests in ci_groups(test_rerun).values():
         runs.setdefault(build_name, []).append(
             top_file("rerun_tests", build_name, run_name_of(tests)))
-    for suite in (test_mbist, test_mbist_resets):
+    for suite in (test_mbist, test_mbist_resets, test_throttle):
         module = suite.TEST_MODULE.rsplit(".", 1)[-1]
         for group, (build_name, _) in ci_groups(suite).items():
             runs.setdefault(build_name, []).append(top_file(module, build_name, group))

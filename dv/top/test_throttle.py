@@ -22,10 +22,7 @@ GROUPS = {
 REGRESS_GROUPS = ()
 
 # Groups that fail on the present RTL, with the reason
-KNOWN_FAILURES = {
-    "throttle_changes": ("the sequencer checker stops the simulation at the thermal abort, because "
-                         "it takes abort source 5 for an illegal value"),
-}
+KNOWN_FAILURES = {}
 
 
 @pytest.mark.parametrize("group", group_params(GROUPS, KNOWN_FAILURES, REGRESS_GROUPS))

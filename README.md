@@ -171,7 +171,7 @@ the known issues.
 | RTL line / branch coverage, every build merged | at least 90% | 100.0% / 99.5% | `make coverage` |
 | Cover points of the test plan | every point hit | 168 of 168 | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 20 of 20 | `make formal` |
-| Mutants, 60 drawn and one chosen | killed or proved equivalent, at most two waived | 49 drawn and the chosen row killed, 9 proved equivalent, 2 waived | `make mutants` |
+| Mutants, 70 drawn and one chosen | killed or proved equivalent, at most two waived | 58 drawn and the chosen row killed, 9 proved equivalent, 2 waived, M66 survived (missed) | `make mutants` |
 | Worst setup slack of clk at 64 MHz before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns | `make synth` |
 | Worst setup / hold slack after routing, small build / large build at reduced sizes | no negative slack | +1.17 / +0.19 ns and +1.68 / +0.19 ns | `make pnr`, `make pnr PNR_BUILD=reduced` |
 | `.ci/run` on eight idle cores / two cores | half an hour / 90 minutes | 55 min 53 s (missed) / 87 min 35 s | `.ci/run` |
