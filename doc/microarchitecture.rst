@@ -526,3 +526,48 @@ and copy a pointer that may lack words written since the write side resumed.
 The link empties the receive FIFO on ``seq_run_start`` and when ``rf_ssn_node_en``
 falls. It passes a take to the receive FIFO only while ``rx_valid`` is high, and derives
 ``ssn_rx_ok`` and ``ssn_tx_ok`` from the counts, less one in a cycle that takes or pushes.
+
+Shift throttling
+================
+
+``bdf_throttle`` runs on ``clk`` in every cycle, idle too. The toggle and the warning
+pass ``bdf_sync``, and the code is taken into ``thr_code_q`` in the cycle after the
+synchronized toggle differs from its registered copy. Each stage is one register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``thr_code_q``, ``thr_valid_q``
+     - the code taken and its valid bit, set by the first conversion after ``rst_n``
+   * - ``thr_prescale_q``, ``thr_age_q``
+     - the age of the code in units of 1024 cycles, saturating, cleared by each
+       conversion
+   * - ``thr_flags_q``, ``thr_critical_q``, ``thr_stale_q``
+     - the flags with hysteresis (a compare against ``TH`` and one against code plus
+       ``HYST``, one bit wider) and the stale state
+   * - ``thr_hold_q``, ``thr_supply_on_q``, ``thr_supply_level_q``
+     - the supply hold count and the supply's level
+   * - ``thr_level_q``, ``thr_crit_req_q``
+     - the level in force and the critical request
+   * - ``thr_max_level_q``, ``thr_added_q``, ``thr_throttled_q``
+     - the run's highest level, its wait cycles (saturating) and the throttled bit
+
+The shift controller decides a hold in the cycle before the candidate slice edge, but
+the specification decides it by the level in the cycle that ends at that edge. The unit
+therefore also gives ``thr_level_next``, the D input of ``thr_level_q``, and the shift
+controller reads it for the hold and, in the cycle after a pulse, for the gap. The gap
+count of a period is loaded from ``GAP_1`` - 1 or ``GAP_2`` - 1, which are registered
+when the session starts.
+
+A throttled period waits at the slice decision of the load, or for the last period of a
+load at the window or tail cycle where that decision would stand, through the same hold
+of the phase counter that a stream wait uses. ``shift_thr_wait`` marks each wait cycle.
+An abort pending in a wait cycle stops the session at once, as in a stream wait.
+
+The configuration check notes whether the run's sessions hold a top-up or a re-run
+session and whether they hold a BIST session, and the sequencer keeps the decision in
+``seq_throttle`` from the end of the check to idle. The sequencer takes the rising edge
+of ``thr_crit_req`` as abort source 5, so a critical flag already set at START is
+reported as code 29 and not as an abort.

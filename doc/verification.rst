@@ -55,6 +55,8 @@ Test suites
      - runs of one domain against the model: every domain of the reference CUT, the small build and a one-domain sweep build between whole-chip runs, the synchronous-reset exit against the twin, the handshake retry in both scopes and through the bridge, abort, timeout, TAP reset, ``rst_n``, aborts and resets at each edge of the check and the entry, the sequencer states in ``STATUS``, stream mode, refusals 25 to 28 in both modes, APB traffic, the first access after each reset, the pattern period of eight domains, runs of unequal domains on the large build's sizes and runs on the large build (listed below); legal and illegal domain tables at elaboration
    * - ``dv/syn``
      - the port delay reader of the layout check and the synthesis report against every delay form
+   * - ``dv/top/test_throttle.py``
+     - shift throttling against the throttle model (see Shift throttling tests)
    * - ``dv/top/test_twin.py``
      - the CUT equal to its mission twin after power-on and after a whole-chip run, and in a run of each domain every other domain equal to the twin in every cycle, with ``rst_ack`` withheld for a while
    * - ``dv/units/tech``
@@ -932,6 +934,57 @@ that completes at edge ``c`` is checked against the state after edge ``c`` - 2 a
 earliest, and a TAP reset pulled after the START edge counts as a key taken at START + 2
 or later, so no test takes a key at the edge after START. Only a bridge key that meets an
 APB START in the same cycle can be taken there.
+
+Shift throttling tests
+----------------------
+
+The throttle model ``dv/model/throttle.py`` follows the unit edge by edge from the
+monitor stimulus and the register writes, and gives the level in force in every cycle,
+every shift pulse, slice edge and wait cycle of a throttled run, ``THR_STATUS``,
+``THR_RUN``, ``THR_ADDED``, the refusal codes and the outcome of an abort in a wait cycle.
+``dv/model/test_throttle.py`` checks it against hand-worked cases. The unit bench
+``dv/units/throttle`` runs ``bdf_throttle`` at ``TEMP_WIDTH`` 6 and 16 against a cycle
+reference of its own, with the counter saturation reached from a preloaded value.
+
+The groups of ``dv/top/test_throttle.py`` run on the small build. Each scenario first
+runs once unthrottled, and the throttled run must then give the same records,
+signatures and sticky bits, with every shift pulse, ``cut_se`` change and stop edge at
+the cycle that the model gives. The sensor and the warning change on the falling edge of
+``clk``, so the edge that samples them is known exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - What it checks
+   * - ``throttle_levels``, ``throttle_divs``
+     - constant levels 0, 1 and 2 at ``DIV`` 2, 4 and 8, and a hold at level 3 released
+       with the next pulse at ``R`` + 1 + ``H``
+   * - ``throttle_changes``
+     - level changes at a shift pulse, inside a period, inside a capture window, in the
+       last period and in the exit, the warning with its hold, a stale code in a run, and
+       aborts by the key, the timeout and the critical flag in a held period
+   * - ``throttle_check``
+     - refusals 29, 30 (before the first conversion and with a stale code) and 31, the
+       code walked across each threshold and its hysteresis edge, and a sensor on a
+       free-running clock of its own, checked by signatures, records and the period rules
+   * - ``throttle_topup``
+     - a top-up run at level 3, which throttling must leave at full rate
+   * - ``throttle_resets``
+     - the first access after ``rst_n`` with throttling on, and a toggle high or falling
+       around the release of ``rst_n``
+   * - ``throttle_tap``
+     - the first bridge access after a TAP reset, and a TAP-started run held at level 3
+       and ended by ``trst_n``
+   * - ``throttle_twin``
+     - a throttled and a held run of domain 1 with the mission twin compared in every
+       cycle
+
+The bound checker ``bdf_thr_checker`` allows wait cycles only in throttled BIST loads,
+and requires the gates of the domains under test closed, their ``cut_se`` high and no
+slice edge or pulse in each of them, and a level below 3 at every throttled slice edge.
+Its cover points take every level at a throttled pulse, a level change at each change
+point, codes 29 to 31 and the abort sources in a wait cycle.
 
 Parallel runs
 -------------
