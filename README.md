@@ -11,7 +11,8 @@ tester can run all of it over JTAG. Every structural size is a parameter, and th
 ships as a large and a small build.
 
 Release 1.0 adds memory BIST and repair, packetized streaming scan and in-field test of
-one domain. Every feature below is in the RTL and tested at the top level.
+one domain, and shift throttling by the temperature and supply monitors has joined it
+since. Every feature below is in the RTL and tested at the top level.
 
 ```
               APB4                          tester channels
@@ -44,6 +45,8 @@ one domain. Every feature below is in the RTL and tested at the top level.
                                                    bdf_xmask    bdf_bypass --> chan_out
 ```
 
+`bdf_throttle` takes `mon_temp_code`, `mon_temp_toggle` and `mon_vdd_warn` and gives
+`bdf_shift_ctrl` the level in force and `bdf_seq` the critical request.
 `bdf_tap`, `bdf_ijtag` and `bdf_jtag_bridge` give the TAP the same path to `bdf_regfile`
 as APB. `bdf_mbist_ctrl` reads and writes the memory result windows of `bdf_regfile` for
 the result chain.
