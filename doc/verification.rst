@@ -1061,8 +1061,10 @@ in CI on ``rerun_small``, the 8-domain pulses on ``eight_domains``, the 64-bit r
 MISR on the large die of ``stream_mixed``, and ``MBIST_PIPE`` 2 on that die and 4 on
 ``two_cells``. Every mutant row's test stays in ``make test``.
 
-
-You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
+``make test`` runs one pytest-xdist worker per core that ``nproc`` reports, and
+``make formal`` and ``make mutants`` one job per core. ``FORMAL_JOBS``, ``MUTANT_JOBS``
+and ``MUTANT_PROOF_JOBS`` set the jobs of each. Each simulator build is compiled once and
+shared by every test that uses it. You can set another number with ``TEST_JOBS`` (``TEST_JOBS=0`` runs in one process), and
 ``JOBS`` sets the jobs of ``make test``, ``make formal`` and ``make mutants`` at once. Every
 top-level group, re-run group and unit bench configuration is a pytest test of its own, and
 a worker is given the next one only when it is about to run out. The groups of

@@ -140,13 +140,10 @@ or 3.13, so the script looks for one of them. Where `ccache` is missing, the scr
 installs Debian's package with `apt-get`, and if that fails it says so and goes on more
 slowly without a compile cache.
 
-`make test`, `make formal` and `make mutants` run one job per core that `nproc` reports.
-`JOBS` sets another number for all three, and `TEST_JOBS`, `FORMAL_JOBS`, `MUTANT_JOBS`
-and `MUTANT_PROOF_JOBS` set one each. The tests run on pytest-xdist workers, and each
-simulator build is compiled once for every test that uses it (Parallel runs in the
-verification document). `make test` runs every test of `dv` except those marked
-`pytest.mark.regress`, so a new test file is in CI without further work. `make regress`
-runs the whole suite, and every release must pass it in full.
+`make test`, `make formal` and `make mutants` run one job per core (Parallel runs in the
+verification document gives the settings). `make test` runs every test of `dv` except
+those marked `pytest.mark.regress`, so a new test file is in CI without further work.
+`make regress` runs the whole suite, and every release must pass it in full.
 
 Outside CI, `make synth` synthesizes and times a build before placement, `make pnr` runs
 the layout, `make gate` simulates the synthesized small netlist, and `make faults`,
