@@ -302,7 +302,31 @@ module tb_regfile #(
       .ssn_in_step(ssn_in_step),
       .ssn_node_on(ssn_node_on),
       .ssn_rx_count(ssn_rx_count),
-      .ssn_tx_count(ssn_tx_count)
+      .ssn_tx_count(ssn_tx_count),
+      .seq_evt_thermal(1'b0),
+      .rf_thr_enable(),
+      .rf_thr_supply_level(),
+      .rf_thr_gap_1(),
+      .rf_thr_gap_2(),
+      .rf_thr_max_age(),
+      .rf_thr_th_1(),
+      .rf_thr_th_2(),
+      .rf_thr_th_3(),
+      .rf_thr_th_crit(),
+      .rf_thr_hyst(),
+      .rf_thr_supply_hold(),
+      .thr_code(10'd0),
+      .thr_flags(3'd0),
+      .thr_critical(1'b0),
+      .thr_warn(1'b0),
+      .thr_supply_on(1'b0),
+      .thr_valid(1'b0),
+      .thr_stale(1'b1),
+      .thr_level(2'd3),
+      .thr_crit_req(1'b0),
+      .thr_max_level(2'd0),
+      .thr_throttled(1'b0),
+      .thr_added(32'd0)
   );
 
 endmodule

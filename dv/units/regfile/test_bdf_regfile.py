@@ -642,6 +642,7 @@ def test_bdf_regfile(build, **kwargs):
             rtl / "bdf_regfile_golden.v",
             rtl / "bdf_regfile_mem.v",
             rtl / "bdf_regfile_stream.v",
+            rtl / "bdf_regfile_throttle.v",
             rtl / "sva" / "bdf_lock_checker.sv",
             rtl / "sva" / "bdf_answer_checker.sv",
             here / "bdf_regfile_bind.sv",
