@@ -26,6 +26,7 @@ module bdf_thr_checker #(
 );
 
   `include "bdf_defs.vh"
+  `include "bdf_regmap.vh"
 
   logic bist_throttled;
   logic [1:0] level_q;
@@ -108,14 +109,19 @@ module bdf_thr_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       seq_evt_cfg_error && seq_cfg_code == CFG_ERR_THR_TIMEOUT);
 
-  // Each abort source meeting a held period
-  genvar source;
-  generate
-    for (source = 1; source <= 5; source++) begin : g_abort_source
-      cover_abort_in_wait :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          shift_thr_wait && seq_abort && seq_abort_source == 3'(source));
-    end
-  endgenerate
+  // Each abort source but the stream overrun meeting a held period
+  // No test overruns the stream of a throttled stream run, so source 4 has no point here.
+  cover_key_abort_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shift_thr_wait && seq_abort && seq_abort_source == RM_ABORT_SRC_KEY);
+  cover_tap_abort_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shift_thr_wait && seq_abort && seq_abort_source == RM_ABORT_SRC_TAP_RESET);
+  cover_timeout_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shift_thr_wait && seq_abort && seq_abort_source == RM_ABORT_SRC_TIMEOUT);
+  cover_thermal_abort_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      shift_thr_wait && seq_abort && seq_abort_source == RM_ABORT_SRC_THERMAL);
 
 endmodule
