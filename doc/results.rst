@@ -642,6 +642,10 @@ Shift throttling
   transmit FIFO and the top-up with an empty receive FIFO, at levels 2 and 3, are still
   to be added, so the rule that throttling never applies to a tester session is checked
   by the top-up run of ``throttle_topup`` alone.
+* A stream run of BIST sessions only is throttled like a pin-mode run, but no test runs
+  one, and no test overruns the stream of such a run in a held period, so the bound
+  checker has no cover point for abort source 4 in a wait cycle. The two-die stream bench
+  leaves the monitor inputs of both dies unconnected.
 * ``ThrottleTwinTest`` checks the added cycles of its held run only by a lower bound and
   ``THR_RUN``, because it has no exact-cycle schedule.
 * The exact-cycle tests take the ABORT key and the timeout as pending at one of two
