@@ -655,6 +655,10 @@ Shift throttling
 Layout and timing
 -----------------
 
+* The layout figures (``make pnr``) and the gate-level simulation (``make gate``) are
+  those of the RTL before shift throttling, and neither has been run on the present RTL.
+  ``make synth`` of both builds has been run on it (small build 91,665 cells, large
+  build 201,292 cells and the macro, +2.038 ns setup slack of ``clk`` in both).
 * The large build goes through the layout only at reduced sizes (16 of its 512 chains,
   one session, one seed, two test points of each kind and two memories, with the 64-bit
   ring and MISR, 16 channels, 8 domains, 1024-cell chains, the golden RAM macro,
