@@ -252,7 +252,7 @@ of which beats the headline by more than the sampling margin.
      - ``make synth SYNTH_BUILD=small``
    * - Standard cells after synthesis, large / small build
      - none
-     - 198,200 (and one SRAM macro) / 91,797, of which 109,328 / 48,807 are buffers
+     - 201,292 (and one SRAM macro) / 91,665, of which 110,942 / 48,261 are buffers
      - ``make synth``
    * - Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack of the ``ssn_clk`` group (``ssn_data_in`` setup, ``ssn_data_out`` hold)
      - no negative slack
