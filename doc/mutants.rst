@@ -487,6 +487,11 @@ M48 are proved equivalent. Of the draw over the units of the run of one domain (
 are killed and M51, M56 and M58 are proved equivalent. The chosen row C01 is killed by
 the bound assertion that it was chosen for.
 
+Since the throttle checks were added to ``global_code`` of the configuration check and
+the thermal abort to the sequencer, the proof of M51 with the cut points above ends in
+FAIL (eqy, 103 s in ``make mutants``). The cause has not been examined, so M51 has the
+status ``survived`` and is not run, and its proof is listed as a known issue.
+
 ``make mutants`` ran on the committed RTL and tests with ``MUTANT_JOBS=2`` and
 ``MUTANT_PROOF_JOBS=2``, on a shared eight-core machine that other jobs kept heavily
 loaded, in 16 min 54 s. It killed the 23 ``ci`` rows in 877 s, and the seven proofs

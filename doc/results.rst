@@ -111,11 +111,11 @@ of which beats the headline by more than the sampling margin.
      - ``make regress`` (``dv/top/test_rerun.py``)
    * - RTL line / branch coverage, every build merged
      - at least 90%
-     - 100.0% (515 of 515) / 99.5% (728 of 732), and 100.0% / 99.5% (724 of 728) for the small builds alone
+     - 99.8% (574 of 575) / 99.5% (774 of 778), and 99.8% / 99.5% (770 of 774) for the small builds alone
      - ``make coverage``
    * - Cover points of the test plan, memory BIST, streaming and the run of one domain included
      - every point hit
-     - 168 of 168
+     - 184 of 184
      - ``make coverage``
 
 .. list-table:: Memory BIST
@@ -227,7 +227,7 @@ of which beats the headline by more than the sampling margin.
      - ``make formal`` (``domain_scope``, ``domain_clock``, ``domain_scan``, ``domain_points``)
    * - Mutants, 70 drawn one-line faults (10 in the memory BIST units, 10 in the streaming units, 10 in the units of the run of one domain, 10 in the throttle unit and the throttle parts of the controllers) and one chosen exit-order fault (deliberate test bugs, applied to copies)
      - killed or proved equivalent, at most two waived
-     - 58 drawn rows and the chosen row killed, 9 proved equivalent by eqy, M09 and M17 waived, M66 survived (missed)
+     - 58 drawn rows and the chosen row killed, 8 proved equivalent by eqy, M09 and M17 waived, M51 and M66 survived (missed)
      - ``make mutants``
 
 .. list-table:: Synthesis and timing before placement
@@ -599,6 +599,9 @@ Missed targets and coverage
 
 * At low-toggle hold 1/2 the mean toggle is 26.9%, above the 25% figure. Hold 3/4, 7/8
   and 15/16 meet it.
+* The equivalence proof of the mutant row M51 (``stream_q`` reset to 1 in ``bdf_seq``)
+  passed before shift throttling and now ends in FAIL. Its cause has not been examined,
+  so the row has the status ``survived`` and ``make mutants`` does not run it.
 * The mutant row M66 in the throttle part of ``bdf_shift_ctrl`` survives the top-level
   throttle tests. It is most likely equivalent to the design (see Mutation testing), but
   no equivalence proof has been run on it.
@@ -620,6 +623,9 @@ Missed targets and coverage
 * The coverage report holds only the small build to the 90% figure. The other builds of
   ``make test`` reach 70.7% to 80.9% of the lines on their own (``make coverage``), and
   the regress groups write no data to it.
+* The one line that ``make coverage`` misses is the default of the write case in
+  ``bdf_regfile_throttle``, reached by a write to a read-only word of the throttle
+  window, which no test makes.
 * Two of the four branches that ``make coverage`` misses came with the run of one domain.
   One is the settle count of the entry, which never counts down because
   ``ISO_SETTLE_CYCLES`` is 2. The other is a retry whose synchronized ``rst_ack`` is
