@@ -560,7 +560,7 @@ regress table moved to ``make regress``, and it has not been timed on the presen
      - about 6 min
      - about 6 min
    * - ``make mutants``
-     - the 58 ``ci`` rows and the chosen row against their tests, and the eqy proofs of the 9 equivalent rows and 3 rows that must differ (see Mutation testing)
+     - the 58 ``ci`` rows and the chosen row against their tests, and the eqy proofs of the 8 equivalent rows and 3 rows that must differ (see Mutation testing)
      - 10 min 39 s for the rows and 8 min 28 s for the proofs
      - 4 min 57 s for the rows and 7 min 58 s for the proofs
    * - ``.ci/run``
@@ -571,6 +571,17 @@ regress table moved to ``make regress``, and it has not been timed on the presen
      - every test of ``make test`` and the 32 regress tests
      - 774 passed in 49 min 42 s on the six other cores
      - not run
+
+The table is of the tree before shift throttling. On the present tree, ``.ci/run`` was
+started from clean clones on the same machine, pinned with ``taskset`` to cores 2 to 7
+beside a second run pinned to cores 0 and 1. ``make test`` passed 793 tests in 15 min
+43 s on the six cores and in 38 min 1 s on the two. On the six cores ``make coverage``
+passed, ``make formal`` passed 20 of 20 proofs in 117 s and the 59 rows of ``make
+mutants`` were killed in 252 s, and the run ended after 29 min 9 s because the
+equivalence proof of M51 failed (see Known issues). The two-core run stopped at
+``make coverage`` on a cover point that the tree has since changed. Neither run is a
+whole passing run, so the present tree has no two-core or eight-core ``.ci/run`` figure
+yet.
 
 The two-core run's ``build`` folder reached 1.4 GB, and ``.venv`` takes 0.4 GB more.
 
