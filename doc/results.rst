@@ -644,8 +644,9 @@ Missed targets and coverage
   before the run of one domain was added.
 * ``.ci/run`` aims at half an hour on eight idle cores and took 55 min 53 s on an idle
   eight-core machine, on the tree before the last regress groups were moved, which
-  misses the aim. On two cores it took 87 min 35 s on the present tree, within the
-  90-minute limit with little margin (see `Test time and the regress tests`_). The
+  misses the aim. On two cores it took 87 min 35 s on the tree before shift throttling,
+  within the 90-minute limit with little margin. Neither has been timed whole on the
+  present tree (see `Test time and the regress tests`_). The
   machine of both runs compiles about twice as slowly as the one of earlier timings
   (1,215 s of CPU time for the ``wide`` build, where 640 s were measured before), and
   ``make test`` is most of both runs. To fit two cores, the sweep builds but
