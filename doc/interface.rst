@@ -2940,9 +2940,11 @@ run.
   supply request is off).
 
 After ``rst_n`` the code reads 0, the flags are clear and the code is not valid, so the
-level in force is 3 until the first conversion is taken. The first toggle change after
-``rst_n`` is taken like any other. The block's copy of the toggle resets low, so a toggle
-that is already high when ``rst_n`` is released counts as a change, and its code is taken.
+level in force is 3 until the first conversion is taken. The level of ``mon_temp_toggle``
+that the first synchronizer flop takes at the first ``clk`` edge after the block leaves
+reset (the second edge after ``rst_n`` rises) is the block's starting copy of the toggle,
+and no code is taken for it, whether it is high or low. Only a change taken at a later
+edge counts as a conversion, so every code is taken inside the sensor's hold time.
 
 Throttling is on when ``THR_CTRL.enable`` is set. It applies to a run when it is on at
 START and the run's sessions (0 to ``SESSIONS`` - 1) hold no top-up session and no

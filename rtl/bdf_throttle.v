@@ -43,9 +43,15 @@ module bdf_throttle #(
 
   localparam integer PRESCALE_BITS = $clog2(THR_AGE_UNIT_CYCLES);
 
+  // Edges from the release until the copy of the toggle holds the sampled pin
+  localparam integer THR_ARM_WIDTH = 2;
+  localparam [THR_ARM_WIDTH-1:0] THR_ARM_EDGES = 2'd3;
+
   wire                       thr_toggle_sync;
   wire                       thr_warn_sync;
 
+  reg  [  THR_ARM_WIDTH-1:0] thr_arm_q;
+  wire                       thr_armed;
   reg                        thr_toggle_seen_q;
   reg  [     TEMP_WIDTH-1:0] thr_code_q;
   reg                        thr_valid_q;
@@ -78,11 +84,25 @@ module bdf_throttle #(
       .data_out(thr_warn_sync)
   );
 
+  // Arm the take once the copy of the toggle holds the level sampled at the release
+  // The synchronizer and the copy reset low whatever the pin's level, so the first edges
+  // after rst_n would show a toggle that is high at the release as a change. No code is
+  // taken for it, because the sensor may be changing the bus at those edges.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_arm_q <= {THR_ARM_WIDTH{1'b0}};
+    end else if (!thr_armed) begin
+      thr_arm_q <= thr_arm_q + 1'b1;
+    end
+  end
+
+  assign thr_armed = thr_arm_q == THR_ARM_EDGES;
+
   // Take the code in the cycle after the synchronized toggle changes
   // The code bus is not synchronized. The sensor holds it for at least 4 clk periods after
   // the toggle changes, and the timing constraints bound its pins to this register to one
   // period, so every bit has settled when it is taken.
-  wire thr_take = thr_toggle_sync != thr_toggle_seen_q;
+  wire thr_take = thr_armed && (thr_toggle_sync != thr_toggle_seen_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

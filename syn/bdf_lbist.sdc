@@ -220,10 +220,11 @@ set_output_delay -clock ssn_clk -clock_fall -min $ssn_out_min [bdf_ports ssn_dat
 
 # Temperature sensor and supply monitor
 # The code bus is not synchronized. The sensor holds it for at least 4 clk periods after
-# changing the toggle, and the block takes it two clk edges after the synchronized change,
-# so its pins carry no input delay and instead get a maximum delay of one period to the
-# capture register, clock latency excluded. This bounds the skew between the bits. Their
-# hold is not checked, because the code is stable around the capturing edge.
+# changing the toggle, and the block takes it two clk edges after the synchronized change
+# and never for the toggle's level at the release of rst_n. Its pins therefore carry no
+# input delay and instead get a maximum delay of one period to the capture register,
+# clock latency excluded. This bounds the skew between the bits. Their hold is not
+# checked, because the code is stable around the capturing edge.
 set_max_delay $clk_period -ignore_clock_latency -from [bdf_ports mon_temp_code]
 
 # Asynchronous inputs are synchronized inside the block
