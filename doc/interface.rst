@@ -173,7 +173,7 @@ Ports
      - in
      - 1
      - tck
-     - IEEE 1149.1 test access port, 16 MHz
+     - IEEE 1149.1 test access port, 16 MHz, ``tck`` at most a quarter of the ``clk`` frequency
    * - ``trst_n``
      - in
      - 1
@@ -407,7 +407,9 @@ APB once the run has ended. With ``CPU_IN_CUT`` at 0, APB behaves the same in an
 test mode.
 
 The block is busy from the edge that accepts START until the exit handshake has ended
-(``STATUS.busy``). The same rules apply to the bridge, which gets an error flag where
+(``STATUS.busy``). This edge, ``S``, is the edge at which ``PREADY`` rises for an APB
+write and is given under Test access for the bridge. The run itself starts one edge
+later, at ``S`` + 1. The same rules apply to the bridge, which gets an error flag where
 APB gets ``PSLVERR``. Sticky bits can therefore be cleared only while idle, and no
 register changes when it is read.
 
@@ -989,8 +991,8 @@ load just shifted is unloaded but never captured again. At the cycle before edge
 load. An ABORT key that completes at least 4 cycles before a decision point takes effect
 there. One that completes closer may take effect there or at the next point.
 
-The timeout counts from the accepted START. When ``TIMEOUT`` is non-zero and
-``TIMEOUT * 1024`` cycles have passed, the run is aborted as above.
+The timeout counts from the start of the run. When ``TIMEOUT`` is non-zero, it becomes
+pending at edge ``S`` + 1 + 1024 * ``TIMEOUT`` and aborts the run as above.
 
 The TAP reset level is high while ``trst_n`` is low or the TAP controller is in
 Test-Logic-Reset. It is taken from a flop of the TAP side, so a decoding glitch between
@@ -1220,13 +1222,17 @@ the same way.
 
 When the bridge is free at the Update-DR and ``rst_n`` is high, it raises the request of
 the first requesting segment at the rising edge of ``tck`` that leaves Update-DR, and the
-access is performed on the register file without waiting for another ``tck`` edge. Beyond that the bridge
-advances only on rising edges of ``tck``, and a segment records the end of its access at
-a falling edge, so you must keep ``tck`` running (Run-Test/Idle is the usual state) until
-the access has ended. With ``clk`` at least four times as fast as ``tck`` and ``rst_n``
-high, when the bridge is free at the Update-DR, the access of the ``k``-th requesting
-segment in segment order has ended before the ``10 * k``-th rising edge of ``tck`` after
-the falling edge in Update-DR. A Capture-DR whose rising edge is that edge or a later one
+access is performed on the register file without waiting for another ``tck`` edge. When
+``rst_n`` was also released more than three ``clk`` edges before, the register file takes
+a write outside the golden window at the fourth ``clk`` edge after that ``tck`` edge, or
+at the fifth when the first synchronizer flop misses the first ``clk`` edge, and one edge
+later when an APB access is taken at that edge. For a START key this edge is ``S``.
+Beyond that the bridge advances only on rising edges of ``tck``, and a segment records
+the end of its access at a falling edge, so you must keep ``tck`` running
+(Run-Test/Idle is the usual state) until the access has ended. With ``rst_n`` high, when
+the bridge is free at the Update-DR, the access of the ``k``-th requesting segment in
+segment order has ended before the ``10 * k``-th rising edge of ``tck`` after the
+falling edge in Update-DR. A Capture-DR whose rising edge is that edge or a later one
 loads the final status.
 
 Resets
@@ -2014,9 +2020,9 @@ window words written before the abort keep their new values. The session gets
 pending after the session's last SHIFT is on the bus but before the session ends still
 gives bit 2, with every window written.
 
-A timeout becomes pending at edge ``S`` + 1024 * ``TIMEOUT``, where ``S`` is the edge that
-accepted START. A TAP reset of a run started through the TAP is pending at most 4 edges
-after ``trst_n`` falls or after the rising edge of ``tck`` that enters Test-Logic-Reset.
+A timeout becomes pending at the edge given under Abort. A TAP reset of a run started
+through the TAP is pending at most 4 edges after ``trst_n`` falls or after the rising
+edge of ``tck`` that enters Test-Logic-Reset.
 
 ``rst_n`` ends a memory session at once. ``cut_test_mode`` falls, so every collar
 reconnects its memory to the functional port, and every collar register including the
@@ -2334,12 +2340,12 @@ Stream run timing
 -----------------
 
 The tester must know the edge at which the block takes each word, so every stream run
-follows an exact timeline from START. With ``S`` the edge that accepts START, a stream run
-that passes the configuration check begins its test entry (every clock gate closes) at
-edge ``S`` + 64 * (``NUM_SESSIONS`` + 1), however long the check took. In a stream run
-the lead-in of a top-up session is 32 * ``PACKET_CYCLES`` cycles longer than in pin mode,
-and its INIT steps and everything after them come that much later, so that the tester
-can fill the receive FIFO before the first INIT step.
+follows an exact timeline from the start of the run at ``S`` + 1 (Access behaviour). A
+stream run that passes the configuration check begins its test entry (every clock gate
+closes) at edge ``S`` + 1 + 64 * (``NUM_SESSIONS`` + 1), however long the check took. In
+a stream run the lead-in of a top-up session is 32 * ``PACKET_CYCLES`` cycles longer than
+in pin mode, and its INIT steps and everything after them come that much later, so that
+the tester can fill the receive FIFO before the first INIT step.
 
 Every session of a stream run has a lead-in start ``LS`` and an end edge ``Z``. The
 lead-in of session 0 starts 7 edges after test entry begins, and the lead-in of every
@@ -2360,7 +2366,7 @@ session.
    * - Event
      - Edge in a stream run
    * - test entry begins (every gate enable falls, last mission pulse of ``cut_clk``)
-     - ``T0`` = ``S`` + 64 * (``NUM_SESSIONS`` + 1)
+     - ``T0`` = ``S`` + 1 + 64 * (``NUM_SESSIONS`` + 1)
    * - lead-in start ``LS`` of session 0
      - ``T0`` + 7, plus ``F`` for a re-run session
    * - lead-in start ``LS`` of a later session
@@ -2395,11 +2401,11 @@ The configuration check of a stream run takes 5 cycles for each BIST or memory s
 The bandwidth rule below lets a tester meet every word in time. Let ``T_k`` be the edge at
 which the block takes word ``k`` of the run in this timeline, counting every word of every
 top-up session of the run in order, and let ``w_k`` be the ``ssn_clk`` edge at which the
-node writes word ``k`` into the receive FIFO, in ``clk`` cycles from ``S`` (the tester
-knows it to within one cycle, because the clocks share a reference). The tester sends
-word ``k`` in the first packet after the packet of word ``k`` - 1 for which
+node writes word ``k`` into the receive FIFO, counted in ``clk`` cycles like ``S`` (the
+tester knows it to within one cycle, because the clocks share a reference). The tester
+sends word ``k`` in the first packet after the packet of word ``k`` - 1 for which
 
-* ``w_k`` >= ``S`` + 32, and
+* ``w_k`` >= ``S`` + 1 + 32, and
 * ``w_k`` >= ``T_(k-24)`` + 8 when ``k`` >= 24.
 
 With a run that passes the check, a tester on this schedule always meets ``w_k`` <=
@@ -2634,14 +2640,14 @@ Ports
      - out
      - ``NUM_DOMAINS``
      - clk
-     - domains that ``rst_req`` asks to reset: all ones while idle and in a whole-chip run, only bit ``D`` from the START edge of a run of ``D`` until the edge at which the run returns to idle
+     - domains that ``rst_req`` asks to reset: all ones while idle and in a whole-chip run, only bit ``D`` in a run of ``D``, from ``S`` + 1 until the edge at which the run returns to idle
 
 While ``rst_n`` is low and after its release until a run starts, ``cut_domain_test`` and
 ``cut_iso`` are low and ``rst_domains`` is all ones.
 
 A run of ``D`` that the configuration check refuses or that an abort ends in the check
-also shows bit ``D`` alone on ``rst_domains`` from its START edge until the edge at which
-it returns to idle, while ``rst_req`` stays low. When ``D`` is at or above
+also shows bit ``D`` alone on ``rst_domains`` from ``S`` + 1 until the edge at which it
+returns to idle, while ``rst_req`` stays low. When ``D`` is at or above
 ``NUM_DOMAINS`` no bit of ``rst_domains`` is set in those cycles.
 
 CUT-side rules
@@ -2740,7 +2746,7 @@ carries functional data of a running domain. Load 0 of each session unloads ``D`
 functional state and is not compacted, as in every session.
 
 Every domain ``d`` other than ``D`` keeps its clock gate enable high in every cycle from
-the START edge until the edge at which the run returns to idle, so ``cut_clk[d]``
+edge ``S`` + 1 until the edge at which the run returns to idle, so ``cut_clk[d]``
 follows ``clk`` throughout, and its ``cut_se``, ``cut_domain_test``, ``cut_iso`` and
 ``rst_domains`` bits and the enables of its test points stay low.
 
@@ -2849,7 +2855,7 @@ The mission-mode invariant is stated per domain, in both scopes:
 * ``cut_se[d]`` is high only while ``cut_domain_test[d]`` is high.
 
 In a run of ``D`` a fourth invariant holds: every other domain's clock gate enable is high
-in every cycle from the START edge until the run is idle again, and its ``cut_se``,
+in every cycle from edge ``S`` + 1 until the run is idle again, and its ``cut_se``,
 ``cut_domain_test``, ``cut_iso``, ``rst_domains`` and test point enable bits stay low.
 No X reaches the MISR, and ``D`` receives exactly its programmed pulses.
 
@@ -3151,10 +3157,10 @@ or above ``TEMP_WIDTH`` read as zero.
 
 ``THR_STATUS`` is live. Its reset value shows the code not valid, stale and level 3,
 with the critical request set only once throttling is enabled. ``THR_RUN`` and
-``THR_ADDED`` are cleared at the edge that accepts START. Each wait cycle of a throttled
-period adds one to ``THR_ADDED`` at the edge that ends it, and the throttled bit is set
-at the same edge with the first one. The highest level takes the level in force of every
-cycle in which the sequencer state is 2 to 9 (past the configuration check) of a run to
-which throttling applies, and stays 0 in any other run. ``rst_n`` clears every throttle
-register, the code, the flags, the counters and the enable. A TAP reset does not touch
-them.
+``THR_ADDED`` are cleared at edge ``S`` + 2, one edge after the run starts. Each wait
+cycle of a throttled period adds one to ``THR_ADDED`` at the edge that ends it, and the
+throttled bit is set at the same edge with the first one. The highest level takes the
+level in force of every cycle in which the sequencer state is 2 to 9 (past the
+configuration check) of a run to which throttling applies, and stays 0 in any other run.
+``rst_n`` clears every throttle register, the code, the flags, the counters and the
+enable. A TAP reset does not touch them.
