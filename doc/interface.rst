@@ -647,7 +647,8 @@ the run in order. The first failing check stops the run: ``STICKY`` bit 4 is set
 ``ERROR_INFO`` holds the code and the session (zero for global codes), busy falls and no
 CUT-side output changes. ``STICKY.done`` is not set by a configuration error. The check
 takes at most 8 + 8 * ``SESSIONS`` cycles, plus 32 cycles for each diagnostic re-run
-session in the run.
+session in the run. With ``SESSIONS`` zero the bound is that of one session, with session
+0 counted as in the run, because the check still reads session 0 before it gives code 1.
 
 A diagnostic re-run session (mode 2) is checked in this order: code 5, then code 14 on
 its ``DIAG`` target, then codes 6 to 13 on the fields of the target session as for a
@@ -3084,8 +3085,9 @@ Configuration check
 -------------------
 
 While throttling is on, START also checks the following, codes 29 and 30 after code 4
-and the stream codes 19 to 21, and code 31 after every session of the run. A refused run
-leaves the chip untouched, as any configuration error does.
+and the stream codes 19 to 21, and code 31 after every session of the run. Code 31 names
+session ``SESSIONS`` - 1. A refused run leaves the chip untouched, as any configuration
+error does.
 
 .. list-table::
    :header-rows: 1
