@@ -565,7 +565,8 @@ zero.
      - [15:0] memory set, bit ``m`` selects memory ``m`` (memory session only)
 
 Domain and memory bits at or above ``NUM_DOMAINS`` and ``NUM_MEMS`` are stored and
-checked at START.
+checked at START. The ``PULSE_COUNT`` and ``PULSE_START`` fields of those domains are
+stored too.
 
 Result records
 --------------
@@ -1839,10 +1840,11 @@ repair load. The windows of the other memories keep their contents.
 
 CAPTURE loads the segment from the collar's registers: status, fail count, fail log, and
 the shadow and applied repair words. Entries past ``SPARE_ROWS`` and ``SPARE_COLS``, row
-field bits at or above ``ROW_WIDTH`` and column field bits at or above
-ceil(log2(``DATA_WIDTH``)) are captured as zero. UPDATE loads the applied and the
-shadow repair registers from segment words 5 to 7, ignoring those fields, and clears the
-status, the fail count and the fail log.
+field bits at or above ``ROW_WIDTH``, column field bits at or above
+ceil(log2(``DATA_WIDTH``)), and the row or column field of an entry whose valid bit is
+clear are captured as zero. UPDATE loads the applied and the shadow repair registers from
+segment words 5 to 7, ignoring those fields, and clears the status, the fail count and
+the fail log.
 
 Repair
 ------
@@ -1947,8 +1949,8 @@ rows to pending entries in slot order.
      -
    * - 1, 2
      - 423,360 of 3,952,432 (10.7%)
-     - rows 0 and 1 fail in bits 0 and 1, row 2 in bits 2 and 3: the row goes to row 0,
-       where row 2 with columns 0 and 1 would repair it
+     - row 0 fails in bit 0, row 1 in bits 1 and 2, row 2 in bit 3: the row goes to row 0
+       and the columns to bits 1 and 2, where row 1 with columns 0 and 3 would repair it
    * - 2, 1
      - 454,720 of 3,952,432 (11.5%)
      - rows 0 and 1 fail in bit 0, row 2 in bit 1, row 3 in bit 2: the rows go to rows 0
