@@ -957,13 +957,13 @@ leaves test state in this order:
      - ``X + 1``
      - ``rst_req`` high
    * - release
-     - ``Y``, the first edge at which the synchronized ``rst_ack`` is high
+     - ``Y`` = ``e`` + 2, where ``e`` is the first edge at which the first synchronizer flop takes ``rst_ack`` high
      - ``cut_test_mode`` low, ``cut_tp_*`` low, every gate open
    * - end request
      - ``Y + 1``
      - ``rst_req`` low
    * - idle
-     - the first edge at which the synchronized ``rst_ack`` is low again
+     - ``f`` + 2, where ``f`` is the first later edge at which the first synchronizer flop takes ``rst_ack`` low
      - busy low, ``STICKY.done`` set with fail, aborted or timeout as they apply
 
 If ``rst_ack`` does not rise within 65536 cycles of ``rst_req`` rising, or does not fall
@@ -991,7 +991,10 @@ The sequencer decides at two points per pattern. At the cycle before slice edge
 load just shifted is unloaded but never captured again. At the cycle before edge
 ``P'(0) - H - 1`` of the next load, a pending abort ends the session without starting that
 load. An ABORT key that completes at least 4 cycles before a decision point takes effect
-there. One that completes closer may take effect there or at the next point.
+there. One that completes closer may take effect there or at the next point. An abort
+that becomes pending after the last decision point of a session, and meets no stream or
+throttle wait, ends the run when that session ends. The session gets ``RES_STATUS`` bit 0,
+the sessions after it are not run, and ``STICKY`` and ``ERROR_INFO`` record the abort.
 
 The timeout counts from the start of the run. When ``TIMEOUT`` is non-zero, it becomes
 pending at edge ``S`` + 1 + 1024 * ``TIMEOUT`` and aborts the run as above.
@@ -1219,8 +1222,10 @@ address all end with status error.
 
 A START key written through the bridge (word offset 8 of window 0, data 0x53545254,
 write bit set) starts a run that is marked as started from the TAP in ``STATUS`` bit 2.
-A TAP reset aborts such a run as described under Abort. The ABORT key can be written
-the same way.
+A TAP reset aborts such a run as described under Abort. When the clk side performs
+the START while the TAP reset level is already high (``trst_n`` low, or the TAP in
+Test-Logic-Reset after the Update-DR that requested it), the run is aborted in its check
+with abort source 2. The ABORT key can be written the same way.
 
 When the bridge is free at the Update-DR and ``rst_n`` is high, it raises the request of
 the first requesting segment at the rising edge of ``tck`` that leaves Update-DR, and the
@@ -2797,7 +2802,7 @@ After the last session's tail, or after an abort or timeout takes effect, the ex
      - ``X + 1``
      - ``rst_req`` high, ``rst_domains`` is bit ``D`` alone
    * - release
-     - ``Y``, the first edge at which the synchronized ``rst_ack`` is high
+     - ``Y`` = ``e`` + 2 as in Exit handshake
      - ``cut_domain_test[D]`` low, ``D``'s gate open, ``D``'s test point enables low
    * - unisolate
      - ``Y + 2``
@@ -2806,7 +2811,7 @@ After the last session's tail, or after an abort or timeout takes effect, the ex
      - ``Y + 3``
      - ``rst_req`` low
    * - idle
-     - the first edge at which the synchronized ``rst_ack`` is low again
+     - ``f`` + 2 as in Exit handshake
      - busy low, ``STICKY.done`` set with fail, aborted or timeout as they apply, ``rst_domains`` all ones
 
 ``D`` is held in reset and clocked from ``Y`` on, so its functional reset takes hold
@@ -2823,17 +2828,17 @@ ABORT key (APB or bridge) is then a retry while the block waits for ``rst_ack`` 
 after ``STICKY`` bit 5 was set in that wait. A retry taken by the register file at edge
 ``K`` drops ``rst_req`` at ``K + 1``, so an APB retry's ``rst_req`` falls at the edge at
 which its transfer completes (see Abort for the edge that takes an APB write).
-``rst_req`` rises again at the first edge after ``K + 1`` at which the synchronized
-``rst_ack`` is low, with ``rst_domains`` unchanged, and the handshake timeout of that wait
-starts again. The exit then continues as above.
+``rst_req`` rises again at edge ``g`` + 2, where ``g`` is the first edge from ``K`` on at
+which the first synchronizer flop takes ``rst_ack`` low, with ``rst_domains`` unchanged,
+and the handshake timeout of that wait starts again. The exit then continues as above.
 An ABORT key in that wait before the timeout, in any other exit step, or in the wait for
 ``rst_ack`` to fall, is ignored as before. A retry write completes without ``PSLVERR``.
 ``STICKY`` bit 5 stays set until software clears it after the run.
 
 A key taken at the edge that sets ``STICKY`` bit 5, or at any later edge of the wait, is
-a retry, and a key taken at an earlier edge is ignored. When the synchronized ``rst_ack``
-is already high at ``K + 1``, that edge is the release ``Y`` of the exit and the key is
-ignored. ``STATUS`` shows state 7 (request) throughout a retry.
+a retry, and a key taken at an earlier edge is ignored. When the release ``Y`` of the
+exit falls at ``K + 1``, the key is ignored. ``STATUS`` shows state 7 (request)
+throughout a retry.
 
 Abort, timeout and resets
 -------------------------
