@@ -411,7 +411,8 @@ The block is busy from the edge that accepts START until the exit handshake has 
 write and is given under Test access for the bridge. The run itself starts one edge
 later, at ``S`` + 1. The same rules apply to the bridge, which gets an error flag where
 APB gets ``PSLVERR``. Sticky bits can therefore be cleared only while idle, and no
-register changes when it is read.
+register changes when it is read. A read returns the register's value after the edge at
+which ``PREADY`` rises, the edge before the transfer completes.
 
 Global registers
 ----------------
@@ -3009,7 +3010,9 @@ one, so on silicon ``e0`` is uncertain by one cycle and every edge below moves w
 A write to a threshold, ``HYST``, ``SUPPLY_LEVEL`` or ``TEMP_MAX_AGE`` while idle acts in
 the same way: the flags, the supply's level and the stale state follow it one edge after
 the register changes, and the level in force one edge later. The critical request follows
-a write of the enable one edge after the register changes.
+a write of the enable one edge after the register changes. ``SUPPLY_HOLD`` is taken when
+the warning falls, so a write while the supply request is held after a fall acts from the
+next fall.
 
 Shift periods
 -------------
