@@ -825,7 +825,8 @@ Ring generator
 The ring generator has ``W`` = ``PRPG_WIDTH`` stages. Its polynomial is
 ``p(x) = x^W + sum c_i x^i``, the primitive polynomial of degree ``W`` with the fewest
 terms, and among those the smallest when the polynomials are compared as binary numbers
-(x^32 + x^7 + x^6 + x^2 + 1), listed in ``rtl/include/bdf_poly_table.vh``. One step maps state ``s`` to ``s'``:
+(x^32 + x^7 + x^6 + x^2 + 1), listed in ``rtl/include/bdf_poly_table.vh``. One step
+maps state ``s`` to ``s'``:
 
 * ``s'[0] = s[W-1] ^ inj[0]``
 * ``s'[i] = s[i-1] ^ (c_i & s[W-1]) ^ inj[i]`` for ``i`` = 1 to ``W`` - 1
