@@ -256,7 +256,7 @@ Every word comes from the model. A top-up run takes the channel words that the p
 tests drive on ``chan_in``, load by load with the INIT words first, and a re-run sends
 the raw unload stream of the specification, stream bit ``t`` of every group as one word.
 The tester sends word ``k`` in the first packet after word ``k`` - 1's whose write edge
-``w`` is at least ``S`` + 32 and at least ``T_(k-24)`` + 8. ``w`` is the nearest nominal
+``w`` is at least ``S`` + 1 + 32 and at least ``T_(k-24)`` + 8. ``w`` is the nearest nominal
 ``clk`` edge of the die to the ``ssn_clk`` edge at which the node writes the word, which
 is within one cycle of the real one. ``T_k`` is the edge at which the block takes word
 ``k``, from the model's load timeline placed at the edges of the specification's stream
@@ -315,7 +315,7 @@ same pulses, counted from the first, as in the stream run.
    * - ``StreamInitAbortTest``
      - ``stream_small``
      - ABORT and timeout in an INIT wait on a capture slot, each pending inside the window
-       (ABORT completing at ``W0`` of window 0, and the timeout at ``S`` + 1024 in a later
+       (ABORT completing at ``W0`` of window 0, and the timeout at ``S`` + 1 + 1024 in a later
        window, whose position the test sets by its choice of ``INIT``): ``W0`` at its
        stream run edge, every domain's pulses up to the end of the window, and the exit
        request after ``SE_POST``

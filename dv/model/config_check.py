@@ -289,16 +289,17 @@ def check(run, sessions, params, modes=RUNNABLE_MODES, stream=None, throttle=Non
         if code != OK:
             return code, index
     if throttle is not None and check_throttle_run(g, sessions, throttle) != OK:
-        return THR_TIMEOUT, 0
+        return THR_TIMEOUT, g.sessions - 1
     return OK, 0
 
 
 def check_cycles(run, sessions):
     """Most cycles that the check of a run may take, in either scope."""
     g = as_globals(run)
-    count = min(g.sessions, len(sessions))
-    reruns = sum(1 for s in sessions[:count] if as_session(s).mode == MODE_RERUN)
-    return CHECK_CYCLES_BASE + CHECK_CYCLES_SESSION * g.sessions + CHECK_CYCLES_RERUN * reruns
+    # A run of no sessions still reads session 0 before it gives code 1
+    counted = max(g.sessions, 1)
+    reruns = sum(1 for s in sessions[:counted] if as_session(s).mode == MODE_RERUN)
+    return CHECK_CYCLES_BASE + CHECK_CYCLES_SESSION * counted + CHECK_CYCLES_RERUN * reruns
 
 
 def stream_check_cycles(params):

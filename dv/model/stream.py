@@ -242,7 +242,7 @@ class SessionEdges:
 
 
 class StreamRunTimeline:
-    """Edges of a stream run counted from S, the edge that accepted START."""
+    """Edges of a stream run counted from the start of the run, the edge after START."""
 
     def __init__(self, run, sessions, params, stream):
         self.run = as_globals(run)
@@ -324,7 +324,7 @@ class StreamRunTimeline:
 def tester_schedule(take_edges, write_edge: Callable[[int], int], first_packet=0, count=None,
                     held=None):
     """Packet of every word: the first packet after the previous word's whose write edge
-    w (clk cycles from S) has w >= 32 and w >= T_(k-24) + 8. held maps a word to the first
+    w (clk cycles from the start of the run) has w >= 32 and w >= T_(k-24) + 8. held maps a word to the first
     packet that may carry it, for a tester that makes the block wait."""
     count = len(take_edges) if count is None else count
     held = held or {}

@@ -115,6 +115,11 @@ def test_check_cycles():
     assert config_check.check_cycles(run, sessions) == 8 + 16 + 32
     run.sessions = 1
     assert config_check.check_cycles(run, sessions) == 8 + 8
+    run.sessions = 0
+    assert config_check.check_cycles(run, sessions) == 8 + 8
+    sessions[0] = Session(mode=regs.MODE_RERUN)
+    assert config_check.check_cycles(run, sessions) == 8 + 8 + 32
+    sessions[0] = Session(mode=regs.MODE_BIST)
     run.sessions = 3
     sessions[2] = Session(mode=regs.MODE_RERUN)
     assert config_check.check_cycles(run, sessions) == 8 + 24 + 64

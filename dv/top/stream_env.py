@@ -404,7 +404,7 @@ class StreamEnv(uvm_env):
         await Timer(4 * PERIOD_PS, unit="ps")
 
     def write_edge(self, die_index, field, packet_format, start_edge):
-        """w of a packet's word at one die, in clk cycles from S."""
+        """w of a packet's word at one die, in clk cycles from the start of the run."""
         bus, die = self.bus, self.dies[die_index]
 
         def edge_of(packet):
