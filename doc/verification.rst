@@ -1859,10 +1859,11 @@ Each property is also a concurrent assertion in a bound checker of
      - ``bdf_async_fifo_checker``: ``fifo_emptying_rounds``, which stops counting when a
        start arrives during an emptying
 
-The checker numbers the requests as the ``tck`` half raises them, in place of the
-wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
-no proof covers: a golden prefetch only two cycles after the lead-in's ``W0`` or after a
-``W0`` whose window starts an interval, and never in two cycles in a row.
+The checker numbers the requests at each rise of ``bridge_tck_req``, in place of the
+wrapper's numbers in the data, so a request that a reset of both sides drops before the
+next ``tck`` edge keeps its own number. ``bdf_diag_checker`` holds two more assertions
+that no proof covers: a golden prefetch only two cycles after the lead-in's ``W0`` or
+after a ``W0`` whose window starts an interval, and never in two cycles in a row.
 
 Asynchronous FIFO proof
 -----------------------

@@ -53,25 +53,14 @@ module bdf_bridge_checker (
   assert property (@(negedge tck) disable iff (!trst_n || !tck_armed)
       (bridge_tck_done & (bridge_tck_done - 10'd1)) == 10'd0);
 
-  // Number the requests as the TCK half raises them. The number of the request in flight
-  // counts from the raise itself, because the clk half can see it before the next tck edge.
-  int unsigned request_count;
+  // Number the requests as the TCK half raises them
+  // Count at the rise itself, not at the next tck edge. A reset of both sides can drop
+  // the request before that edge, after the clk half has taken its number as accessed.
   int unsigned request_number;
-  logic        request_prev_q;
 
-  initial begin
-    request_count  = 0;
-    request_prev_q = 1'b0;
-  end
+  initial request_number = 0;
 
-  always @(posedge tck) begin
-    request_prev_q <= bridge_tck_req;
-    if (bridge_tck_req && !request_prev_q) begin
-      request_count <= request_count + 1;
-    end
-  end
-
-  assign request_number = request_count + ((bridge_tck_req && !request_prev_q) ? 1 : 0);
+  always @(posedge bridge_tck_req) request_number <= request_number + 1;
 
   // Note an rst_n reset, or the three clk edges after one, in each request
   int unsigned       clk_resets;
