@@ -138,6 +138,8 @@ Top-level tests
      - APB and bridge in the same cycle, golden reads against the prefetch, ABORT through the bridge
    * - ``BridgeResetTest``
      - ``trst_n`` and ``rst_n`` in the middle of bridge accesses, then an access after each
+   * - ``BridgeBothResetsTest``
+     - ``rst_n`` and ``trst_n`` together 60 ns after a bridge read of ``ID`` or write of ``IRQ_EN`` is raised, after the register file has taken it and before the next ``tck`` edge, at four ``tck`` phases and held 10 to 22 cycles, then bridge accesses that end within their bound with the model's data and ``IRQ_EN`` at its reset value
    * - ``BuildSmokeTest``
      - one checked run on the large build and on the sweep points (one chain of two cells, unequal chains with an X cell, 512 chains, 4,096-cell chains, 8 domains, 16-bit and 64-bit registers)
    * - ``FourStateTest``

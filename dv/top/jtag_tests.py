@@ -1029,6 +1029,98 @@ class BridgeResetTest(JtagTest):
         await wait_cycles(1)
 
 
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class BridgeBothResetsTest(JtagTest):
+    """rst_n and trst_n together after the register file has taken a bridge access and
+    before the next tck edge, then later accesses within their bound."""
+
+    # Offset of the rising tck edge that raises the request from the clk edge before it,
+    # clk cycles both resets are held and which reset is released first. At these offsets
+    # the fourth clk edge after the request, at which the register file takes the access,
+    # comes before the resets.
+    CASES = ((6000, 10, "rst_n"), (9000, 16, "trst_n"), (12000, 20, "rst_n"),
+             (15000, 13, "trst_n"))
+    RESET_DELAY_PS = 60000
+
+    async def jtag_scenario(self):
+        await self.set_tck(BOUND_TCK_PERIOD_PS)
+        for index, (phase_ps, hold, first) in enumerate(self.CASES):
+            await self.resets_after_take(phase_ps, hold, first, write=bool(index % 2))
+        await self.set_tck(TCK_PERIOD_PS)
+
+    def update_at_phase(self, phase_ps):
+        """Time of a coming rising tck edge that the next DR scan can leave Update-DR at,
+        as close as the tck period allows to phase_ps after a clk edge."""
+        clock = self.driver.clock
+        bits, _ = self.driver.scan_plan("dr", 0, self.port.length + MARKER_LENGTH)
+        earliest = clock.edge + len(bits) + 2
+        steps = CLOCK_PERIOD_PS // 1000 + 1
+
+        def distance(edge):
+            offset = (clock.time_of(edge) - phase_ps) % CLOCK_PERIOD_PS
+            return min(offset, CLOCK_PERIOD_PS - offset)
+
+        best = min(range(earliest, earliest + steps), key=distance)
+        return clock.time_of(best)
+
+    async def resets_after_take(self, phase_ps, hold, first, write):
+        dut = cocotb.top
+        addr = regs.IRQ_EN if write else regs.ID
+        sib, offset = window_of(addr)
+        data = (self.rng.getrandbits(32) | 1) if write else 0
+        kind = f"write of {data:#010x} to IRQ_EN" if write else "read of ID"
+        label = f"both resets after a bridge {kind}"
+
+        # Request the access at the chosen tck phase
+        await self.port.ensure_open(sib)
+        await self.port.select()
+        update_ps = self.update_at_phase(phase_ps)
+        scan, _ = await self.port.scan(requests={sib: Request(write, offset, data)},
+                                       update_after_ps=update_ps - 1000)
+        seen_ps = scan.update_ps % CLOCK_PERIOD_PS
+        self.expect(scan.update_ps == update_ps and abs(seen_ps - phase_ps) <= 500,
+                    f"{label}: request raised at {scan.update_ps} ps, {seen_ps} ps after a clk "
+                    f"edge, planned at {update_ps} ps near {phase_ps} ps")
+        label += f" at tck phase {seen_ps / 1000:g} ns"
+
+        # Drop both resets together before the next rising tck edge
+        await wait_until(scan.update_ps + self.RESET_DELAY_PS)
+        self.expect(self.driver.clock.last_rise_ps == scan.update_ps,
+                    f"{label}: a rising tck edge came between the request and the resets")
+        dut.rst_n.value = 0
+        reset_ps = now()
+        self.mirror.reset()
+        self.scoreboard.mode = "idle"
+        await self.driver.assert_trst()
+
+        # Hold both low with both clocks running, then release them one after the other
+        await wait_until(reset_ps + hold * CLOCK_PERIOD_PS)
+        if first == "trst_n":
+            await self.driver.release_trst()
+            released_ps = now()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        if first == "rst_n":
+            released_ps = now()
+            await self.driver.release_trst()
+        self.progress(f"{label}: both resets low at {reset_ps} ps, "
+                      f"{(reset_ps - scan.update_ps) / 1000:g} ns after the request, {first} "
+                      f"released first after {(released_ps - reset_ps) / CLOCK_PERIOD_PS:.1f} "
+                      "clk cycles")
+
+        # Expect IRQ_EN at its reset value and every later access within its bound
+        await self.bridge_read(regs.IRQ_EN, bound=BOUND_EDGES, label=f"{label}: read of IRQ_EN")
+        value = self.rng.getrandbits(32) | 1
+        await self.bridge_write(regs.IRQ_EN, value, bound=BOUND_EDGES,
+                                label=f"{label}: write of {value:#010x} to IRQ_EN")
+        await self.bridge_read(regs.ID, bound=BOUND_EDGES, label=f"{label}: read of ID")
+        await self.bridge_read(regs.IRQ_EN, bound=BOUND_EDGES,
+                               label=f"{label}: read of IRQ_EN after the write")
+        readback = await self.regs.read(regs.IRQ_EN)
+        self.progress(f"{label}: later bridge accesses within {BOUND_EDGES} tck edges, IRQ_EN "
+                      f"{readback:#x} over APB")
+
+
 # Each reset alone
 
 

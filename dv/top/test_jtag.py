@@ -17,6 +17,7 @@ TESTS = [
     "TapStartTest",
     "CollisionTest",
     "BridgeResetTest",
+    "BridgeBothResetsTest",
     "ResetAloneTest",
 ]
 
