@@ -138,6 +138,8 @@ Top-level tests
      - APB and bridge in the same cycle, golden reads against the prefetch, ABORT through the bridge
    * - ``BridgeResetTest``
      - ``trst_n`` and ``rst_n`` in the middle of bridge accesses, then an access after each
+   * - ``BridgeBothResetsTest``
+     - ``rst_n`` and ``trst_n`` together 60 ns after a bridge read of ``ID`` or write of ``IRQ_EN`` is raised, after the register file has taken it and before the next ``tck`` edge, at four ``tck`` phases and held 10 to 22 cycles, then bridge accesses that end within their bound with the model's data and ``IRQ_EN`` at its reset value
    * - ``BuildSmokeTest``
      - one checked run on the large build and on the sweep points (one chain of two cells, unequal chains with an X cell, 512 chains, 4,096-cell chains, 8 domains, 16-bit and 64-bit registers)
    * - ``FourStateTest``
@@ -1859,10 +1861,11 @@ Each property is also a concurrent assertion in a bound checker of
      - ``bdf_async_fifo_checker``: ``fifo_emptying_rounds``, which stops counting when a
        start arrives during an emptying
 
-The checker numbers the requests as the ``tck`` half raises them, in place of the
-wrapper's numbers in the data. ``bdf_diag_checker`` holds two more assertions that
-no proof covers: a golden prefetch only two cycles after the lead-in's ``W0`` or after a
-``W0`` whose window starts an interval, and never in two cycles in a row.
+The checker numbers the requests at each rise of ``bridge_tck_req``, in place of the
+wrapper's numbers in the data, so a request that a reset of both sides drops before the
+next ``tck`` edge keeps its own number. ``bdf_diag_checker`` holds two more assertions
+that no proof covers: a golden prefetch only two cycles after the lead-in's ``W0`` or
+after a ``W0`` whose window starts an interval, and never in two cycles in a row.
 
 Asynchronous FIFO proof
 -----------------------
