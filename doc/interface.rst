@@ -1259,6 +1259,9 @@ Resets
    * - ``rst_n`` low
      - the access in flight stays busy while ``rst_n`` is low and then ends with status
        error. Queued segments are served normally afterwards.
+   * - ``rst_n`` and ``trst_n`` low together (see Clocks and resets)
+     - the handshake is cleared and the access in flight is dropped. It may have been
+       performed before the reset and is never performed after the release.
 
 A dropped access is still performed on the register file, unless ``rst_n`` ends it with
 error first, and its answer is discarded. The bridge stays busy until that answer has
