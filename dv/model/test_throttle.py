@@ -2,7 +2,7 @@
 
 import pytest
 
-from dv.model import config_check, throttle
+from dv.model import config_check, regs, throttle
 from dv.model.build_params import SMALL_BUILD
 from dv.model.regs import MODE_BIST, MODE_TOPUP, Globals, Session, ThrottleConfig
 
@@ -33,17 +33,55 @@ def test_conversion_edges():
     progress("conversion at e0 10 gives the code at 12 and level 2 at 14")
 
 
-def test_toggle_high_at_reset():
-    # A toggle already high when the unit leaves reset at edge 5 counts as a change at 5
-    model = throttle.ThrottleUnit(10, first_edge=5, toggle_at_reset=1, code_at_reset=250)
+@pytest.mark.parametrize("toggle", [1, 0])
+def test_level_at_reset_takes_no_code(toggle):
+    # The toggle level at the first edge 5 is the starting copy, whatever the bus does after it
+    model = throttle.ThrottleUnit(10, first_edge=5, toggle_at_reset=toggle, code_at_reset=250)
     model.configure(5, CONFIG)
+    model.set_code(7, 450)
+    model.set_code(12, 50)
     model.convert(30, 120)
     trace = model.trace(60)
-    assert trace.changes("code", 5, 60) == [7, 32]
-    assert trace.value("code", 7) == 250 and trace.value("code", 32) == 120
-    assert trace.changes("valid", 5, 60) == [7]
-    assert trace.level(8) == 3 and trace.level(9) == 2 and trace.level(34) == 1
-    progress("toggle high at reset: code 250 taken at 7, level 2 at 9, then code 120 at 32")
+    assert trace.changes("code", 5, 60) == [32] and trace.value("code", 32) == 120
+    assert trace.changes("valid", 5, 60) == [32]
+    assert all(trace.level(edge) == 3 and not trace.value("critical", edge)
+               for edge in range(5, 34))
+    assert trace.changes("level", 5, 60) == [34] and trace.level(34) == 1
+    assert trace.status(20) == regs.THR_STATUS_RESET | regs.THR_CRIT_REQ
+    progress(f"toggle {toggle} at reset: no code for codes 450 and 50 on the bus, code 120 "
+             "taken at 32")
+
+
+@pytest.mark.parametrize("e0,taken", [(5, None), (6, 8)])
+def test_change_at_first_edges(e0, taken):
+    # A change taken at the first edge is the starting copy, one edge later a conversion
+    model = throttle.ThrottleUnit(10, first_edge=5, code_at_reset=250)
+    model.configure(5, CONFIG)
+    model.convert(e0, 120)
+    trace = model.trace(40)
+    assert trace.changes("valid", 5, 40) == ([taken] if taken else [])
+    if taken:
+        assert trace.value("code", taken) == 120 and trace.changes("level", 5, 40) == [taken + 2]
+    progress(f"toggle change at e0 {e0} after the first edge 5: code taken at {taken}")
+
+
+def test_flags_clear_until_first_conversion():
+    # Thresholds at their reset value of zero meet the code 0 only once it is taken
+    model = unit(ThrottleConfig())
+    model.convert(20, 0)
+    trace = model.trace(40)
+    assert trace.changes("flags", 0, 40) == [23] and trace.changes("critical", 0, 40) == [23]
+    assert trace.status(10) == regs.THR_STATUS_RESET
+    progress("zero thresholds: flags and critical flag set at 23, after the code 0 is taken")
+
+
+def test_bus_held_for_a_conversion():
+    model = unit()
+    model.convert(10, 250)
+    with pytest.raises(ValueError):
+        model.set_code(13, 100)
+    model.set_code(14, 100)
+    assert model.code_in(13) == 250 and model.code_in(14) == 100
 
 
 def test_hysteresis_edges():

@@ -10,6 +10,7 @@ from .regs import ThrottleConfig, as_globals, as_session, bits
 AGE_UNIT = 1024
 HOLD_LEVEL = 3
 TOGGLE_SPACING = 8
+CODE_HOLD = 4
 WARN_MIN_CYCLES = 2
 
 # Reset values of the unit's state
@@ -87,13 +88,17 @@ class ThrottleTrace:
 class ThrottleUnit:
     """The temperature flags, the supply request and the level in force, edge by edge.
 
-    Edges count clk rising edges. The unit leaves its reset state at first_edge. A
-    conversion is given by e0, the edge at which the first synchronizer flop takes the new
-    toggle level, and its code, which the sensor sets with the toggle and holds. A warning
-    change is given by its e0 and new level. configure(K, config) gives the register values
-    from the cycle that begins at edge K, the edge at which the register file takes the
-    write. toggle_at_reset and code_at_reset are the port values that the unit finds when
-    it leaves reset, before the first conversion given here.
+    Edges count clk rising edges. The unit leaves its reset state at first_edge, the
+    first edge after the block leaves reset. A conversion is given by e0, the edge at which
+    the first synchronizer flop takes the new toggle level, and its code, which the sensor
+    sets with the toggle and holds. The toggle level taken at first_edge is the unit's
+    starting copy, so a change with e0 at or before first_edge is no conversion and takes no
+    code. set_code(E, code) puts a code on the bus from edge E without a toggle change, as a
+    sensor may do outside its hold time. A warning change is given by its e0 and new level.
+    configure(K, config) gives the register values from the cycle that begins at edge K,
+    the edge at which the register file takes the write. toggle_at_reset and code_at_reset
+    are the port values that the unit finds when it leaves reset, before the first change
+    given here.
     """
 
     def __init__(self, temp_width=regs.TEMP_WIDTH_DEFAULT, first_edge=0, toggle_at_reset=0,
@@ -106,6 +111,7 @@ class ThrottleUnit:
         self.code_at_reset = code_at_reset
         self.configs: List[Tuple[int, ThrottleConfig]] = []
         self.conversions: List[Tuple[int, int]] = []
+        self.bus: List[Tuple[int, int]] = []
         self.warnings: List[Tuple[int, int]] = []
 
     # Stimulus
@@ -123,9 +129,27 @@ class ThrottleUnit:
         if self.conversions and e0 - self.conversions[-1][0] < TOGGLE_SPACING:
             raise ValueError(f"toggle changes at {self.conversions[-1][0]} and {e0} are less than "
                              f"{TOGGLE_SPACING} cycles apart")
+        self.check_code(code)
+        self.conversions.append((e0, code))
+        self.set_bus(e0, code)
+
+    def set_code(self, edge, code):
+        self.check_code(code)
+        self.set_bus(edge, code)
+
+    def check_code(self, code):
         if not 0 <= code < 1 << self.width:
             raise ValueError(f"code {code} does not fit {self.width} bits")
-        self.conversions.append((e0, code))
+
+    def set_bus(self, edge, code):
+        """Record a bus change and keep every conversion's code on the bus for its hold."""
+        before = self.bus
+        self.bus = sorted(before + [(edge, code)], key=lambda change: change[0])
+        for e0, converted in self.conversions:
+            if any(self.code_in(held) != converted for held in range(e0, e0 + CODE_HOLD)):
+                self.bus = before
+                raise ValueError(f"the code of the conversion at {e0} changes before "
+                                 f"{e0 + CODE_HOLD}")
 
     def warn(self, e0, level):
         if self.warnings and e0 - self.warnings[-1][0] < WARN_MIN_CYCLES:
@@ -139,8 +163,8 @@ class ThrottleUnit:
         return (self.toggle_at_reset + changes) % 2
 
     def code_in(self, edge):
-        index = bisect_right([e0 for e0, _ in self.conversions], edge) - 1
-        return self.conversions[index][1] if index >= 0 else self.code_at_reset
+        index = bisect_right([at for at, _ in self.bus], edge) - 1
+        return self.bus[index][1] if index >= 0 else self.code_at_reset
 
     def warn_in(self, edge):
         index = bisect_right([e0 for e0, _ in self.warnings], edge) - 1
@@ -155,21 +179,25 @@ class ThrottleUnit:
         new = dict(old)
 
         # Synchronize the toggle and take the code two edges after its change
+        # The level taken at the first edge is the starting copy, which takes no code.
         new["toggle_first"] = self.toggle_in(edge)
         new["toggle_sync"] = old["toggle_first"]
         new["toggle_seen"] = old["toggle_sync"]
-        if old["toggle_sync"] != old["toggle_seen"]:
+        if edge == self.first_edge:
+            new["toggle_sync"] = new["toggle_seen"] = new["toggle_first"]
+        elif old["toggle_sync"] != old["toggle_seen"]:
             new["code"] = self.code_in(edge) & bits(self.width)
             new["valid"] = 1
             new["taken"] = edge
 
-        # Compare the code held in the previous cycle
-        flags = 0
-        for k, threshold in enumerate(config.thresholds()):
-            previous = (old["flags"] >> k) & 1
-            flags |= hysteresis_flag(old["code"], threshold, config.hyst, previous) << k
-        new["flags"] = flags
-        new["critical"] = hysteresis_flag(old["code"], config.th_crit, config.hyst, old["critical"])
+        # Compare the code held in the previous cycle, once a conversion has been taken
+        flags, critical = 0, 0
+        if old["valid"]:
+            for k, threshold in enumerate(config.thresholds()):
+                previous = (old["flags"] >> k) & 1
+                flags |= hysteresis_flag(old["code"], threshold, config.hyst, previous) << k
+            critical = hysteresis_flag(old["code"], config.th_crit, config.hyst, old["critical"])
+        new["flags"], new["critical"] = flags, critical
         aged = config.max_age and old["taken"] is not None \
             and edge - 1 - old["taken"] >= AGE_UNIT * config.max_age
         new["stale"] = int(not old["valid"] or bool(aged))
