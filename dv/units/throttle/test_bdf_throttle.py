@@ -4,7 +4,7 @@ import cocotb
 import pytest
 
 from dv.common.runner import REPO_ROOT, run_cocotb
-from dv.units.throttle.throttle_bench import ThrottleBench, progress
+from dv.units.throttle.throttle_bench import CODE_HOLD, TOGGLE_SPACING, ThrottleBench, progress
 from dv.units.throttle.throttle_reference import ADDED_MAX, AGE_UNIT
 
 SEED = 20261222
@@ -50,20 +50,99 @@ async def reset_values(dut):
     edge = await bench.configure(enable=0)
     await bench.idle(4)
 
-    # Toggle and warning held high through rst_n, so the first synchronizer flops take a new
-    # level at the first edge after the release
+    # Change the toggle and raise the warning while rst_n is low
+    # The toggle level at the first edge after the release takes no code, and the warning
+    # rises at that edge like any other.
     for toggle in (1, 0, 1):
         await bench.reset_pulse(3, 2, toggle=toggle, warn=1)
         await bench.idle(12)
         taken = bench.changed_at("valid", 0, 12)
-        bench.expect(taken == (3 if toggle else None),
-                     f"toggle {toggle} through rst_n: code taken at {taken}")
+        bench.expect(taken is None, f"toggle {toggle} through rst_n: code taken at {taken}")
         bench.expect(bench.changed_at("supply_on", 0, 12) == 3,
                      f"warning high through rst_n: supply request on at "
                      f"{bench.changed_at('supply_on', 0, 12)}, expected 3")
         await bench.set_warn(0)
         await bench.idle(8)
     bench.finish("reset values")
+
+
+@cocotb.test()
+async def toggle_at_release(dut):
+    """The toggle level at the first edge after rst_n is released takes no code, whatever the
+    bus carries after it, and a change taken at the second edge is a conversion."""
+    bench = ThrottleBench(dut, SEED + 9)
+    await bench.start()
+    top = bench.top
+    await bench.configure(enable=1, th_1=top // 4, th_2=top // 2, th_3=top - top // 4,
+                          th_crit=top - 2, hyst=2)
+    cool, warm, hot, critical = 0, top // 4 + 1, top // 2 + 1, top
+
+    # Label, toggle and code at the release, bus change and toggle change after it
+    cases = (
+        ("toggle high, critical code from edge 2", 1, hot, (1, critical), None),
+        ("toggle high, level 0 code from edge 3", 1, critical, (2, cool), None),
+        ("toggle low, critical code from edge 2", 0, hot, (1, critical), None),
+        ("toggle rising at edge 1", 0, hot, None, (0, critical)),
+        ("toggle falling at edge 1", 1, hot, None, (0, cool)),
+        ("toggle rising at edge 2", 0, critical, None, (1, warm)),
+        ("toggle falling at edge 2", 1, cool, None, (1, warm)),
+    )
+    for label, toggle, code, bus, change in cases:
+        await release_with(bench, toggle, code)
+        before = len(bench.errors)
+        for cycle in range(3 * TOGGLE_SPACING):
+            changes = {}
+            if bus and cycle == bus[0]:
+                changes.update(code=bus[1])
+            if change and cycle == change[0]:
+                changes.update(toggle=toggle ^ 1, code=change[1])
+            await bench.tick(**changes)
+
+        # A change at edge 2 is taken at edge 4, anything else waits for the next change
+        if change and change[0] == 1:
+            check_taken(bench, label, 2, change[1], 1)
+        else:
+            check_nothing_taken(bench, label, bench.cycle)
+            e0 = await bench.convert(warm)
+            check_taken(bench, f"{label}, next change", e0, warm, 1)
+        found = bench.errors[before:]
+        progress(f"TEMP_WIDTH {bench.width}: {label}, {len(found)} mismatches"
+                 + (f", last: {found[-1]}" if found else ""))
+    bench.finish("toggle at release")
+
+
+async def release_with(bench, toggle, code):
+    """Set the toggle and the code, leave them long enough for the change to be past, and
+    pulse rst_n."""
+    if bench.given.toggle != toggle:
+        await bench.convert(code)
+    else:
+        await bench.idle(max(CODE_HOLD - (bench.cycle - bench.last_toggle), 0))
+        await bench.tick(code=code)
+    await bench.idle(TOGGLE_SPACING)
+    await bench.reset_pulse(3, 2)
+
+
+def check_nothing_taken(bench, label, last_edge):
+    """No code, flag or level from edge 1 to last_edge, as after rst_n."""
+    for edge in range(1, last_edge + 1):
+        seen = {name: bench.value_at(name, edge) for name in ("valid", "code", "level",
+                                                               "critical", "flags")}
+        if not bench.expect(seen == dict(valid=0, code=0, level=3, critical=0, flags=0),
+                            f"{label}: edge {edge} shows {seen}, expected no code taken"):
+            return
+
+
+def check_taken(bench, label, e0, code, level):
+    """The code taken at e0 + 2 and the level that it gives in force at e0 + 4."""
+    taken = bench.changed_at("valid", 0, e0 + 2 * TOGGLE_SPACING)
+    got = bench.value_at("code", e0 + 2)
+    bench.expect(taken == e0 + 2 and got == code,
+                 f"{label}: e0 {e0}, valid set at {taken} and code {got:#x} at {e0 + 2}, "
+                 f"expected code {code:#x} taken at {e0 + 2}")
+    changed = bench.changed_at("level", 0, e0 + 2 * TOGGLE_SPACING)
+    bench.expect(changed == e0 + 4 and bench.value_at("level", changed) == level,
+                 f"{label}: e0 {e0}, level changed at {changed}, expected {level} at {e0 + 4}")
 
 
 @cocotb.test()

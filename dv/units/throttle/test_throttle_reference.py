@@ -52,7 +52,7 @@ def test_conversion_pipeline(width):
 @pytest.mark.parametrize("hold", [0, 1, 5])
 def test_supply_request(hold):
     base = Inputs(th_1=1023, th_2=1023, th_3=1023, th_crit=1023, supply_level=2, supply_hold=hold)
-    events = {0: dict(toggle=1), 20: dict(warn=1), 40: dict(warn=0)}
+    events = {1: dict(toggle=1), 20: dict(warn=1), 40: dict(warn=0)}
     trace = run(10, 60 + hold, base, events)
     assert first_change(trace, "warn") == 22
     assert first_change(trace, "supply_on") == 23
@@ -76,8 +76,8 @@ def test_supply_request_rises_again():
 @pytest.mark.parametrize("age", [1, 2])
 def test_stale_edge(age):
     base = Inputs(max_age=age, th_1=1023, th_2=1023, th_3=1023, th_crit=1023)
-    trace = run(10, AGE_UNIT * age + 20, base, {0: dict(toggle=1)})
-    taken = 3
+    trace = run(10, AGE_UNIT * age + 20, base, {1: dict(toggle=1)})
+    taken = 4
     assert first_change(trace, "stale") == taken + 1
     assert first_change(trace, "stale", taken + 1) == taken + AGE_UNIT * age + 1
     assert first_change(trace, "level", taken + 2) == taken + AGE_UNIT * age + 2
@@ -87,7 +87,7 @@ def test_hysteresis_does_not_wrap():
     """Code and HYST at all ones against TH at all ones keep the flag set."""
     top = 63
     base = Inputs(th_1=top, th_2=top, th_3=top, th_crit=top, hyst=top)
-    trace = run(6, 40, base, {0: dict(toggle=1, code=top), 20: dict(toggle=0, code=0)})
+    trace = run(6, 40, base, {1: dict(toggle=1, code=top), 20: dict(toggle=0, code=0)})
     assert trace[6]["flags"] == 7 and trace[6]["critical"] == 1
     assert trace[-1]["flags"] == 7 and trace[-1]["critical"] == 1
 
@@ -96,7 +96,7 @@ def test_register_write_timing():
     """A threshold written at edge 15 acts on the flags one edge later and on the level one
     more."""
     base = Inputs(th_1=10, th_2=1023, th_3=1023, th_crit=1023)
-    trace = run(10, 30, base, {0: dict(toggle=1, code=20), 15: dict(th_2=20)})
+    trace = run(10, 30, base, {1: dict(toggle=1, code=20), 15: dict(th_2=20)})
     assert trace[15]["level"] == 1
     assert first_change(trace, "flags", 10) == 16
     assert first_change(trace, "level", 10) == 17 and trace[17]["level"] == 2
@@ -104,7 +104,7 @@ def test_register_write_timing():
 
 def test_run_counters():
     base = Inputs(enable=1, th_1=1, th_2=1023, th_3=1023, th_crit=1023)
-    events = {0: dict(toggle=1, code=3), 10: dict(run_start=1), 11: dict(run_start=0, thr_run=1),
+    events = {1: dict(toggle=1, code=3), 10: dict(run_start=1), 11: dict(run_start=0, thr_run=1),
               13: dict(wait=1), 16: dict(wait=0), 20: dict(thr_run=0), 25: dict(run_start=1),
               26: dict(run_start=0)}
     trace = run(10, 30, base, events)
@@ -119,3 +119,42 @@ def test_flags_clear_until_first_conversion():
     trace = run(10, 20, Inputs(), {4: dict(toggle=1, code=0)})
     assert all(trace[edge]["flags"] == 0 and trace[edge]["critical"] == 0 for edge in range(8))
     assert trace[8]["flags"] == 7 and trace[8]["critical"] == 1
+
+
+@pytest.mark.parametrize("toggle", [1, 0])
+def test_level_at_first_edge_takes_no_code(toggle):
+    """The toggle level taken at edge 1 is the starting copy, so codes that the bus carries
+    after it are never taken, and the next change is taken at its e0 + 2."""
+    base = Inputs(th_1=10, th_2=20, th_3=30, th_crit=40, enable=1, toggle=toggle, code=25)
+    events = {1: dict(code=50), 5: dict(code=0), 19: dict(toggle=toggle ^ 1, code=15)}
+    trace = run(10, 40, base, events)
+    assert all(trace[edge]["valid"] == 0 and trace[edge]["code"] == 0 and trace[edge]["level"] == 3
+               and trace[edge]["critical"] == 0 for edge in range(22))
+    assert first_change(trace, "valid") == 22 and trace[22]["code"] == 15
+    assert first_change(trace, "level") == 24 and trace[24]["level"] == 1
+
+
+@pytest.mark.parametrize("toggle", [1, 0])
+def test_change_at_second_edge(toggle):
+    """A change first taken at edge 2 is a conversion, taken at edge 4."""
+    base = Inputs(th_1=10, th_2=20, th_3=30, th_crit=40, toggle=toggle, code=45)
+    trace = run(10, 20, base, {1: dict(toggle=toggle ^ 1, code=15)})
+    assert first_change(trace, "valid") == 4 and trace[4]["code"] == 15
+    assert trace[6]["level"] == 1
+
+
+def test_copy_after_each_reset():
+    """A reset clears the copy, so a toggle high through it takes no code again."""
+    reference = ThrottleReference(10)
+    given = Inputs(th_1=10, th_2=20, th_3=30, th_crit=40)
+    for _ in range(4):
+        reference.step(given)
+    given = given.copy(toggle=1, code=15)
+    for _ in range(8):
+        outputs = reference.step(given)
+    assert outputs["valid"] == 1 and outputs["code"] == 15
+    reference.reset()
+    given = given.copy(code=45)
+    for _ in range(20):
+        outputs = reference.step(given)
+        assert outputs["valid"] == 0 and outputs["level"] == 3

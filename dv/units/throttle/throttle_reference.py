@@ -54,6 +54,7 @@ class State:
     toggle_meta: int = 0
     toggle_sync: int = 0
     toggle_seen: int = 0
+    toggle_copied: int = 0
     warn_meta: int = 0
     age: int = 0
     hold_count: int = 0
@@ -106,9 +107,13 @@ class ThrottleReference:
         code_in = given.code & self.mask
 
         # Synchronize the toggle and take the code two edges after it changes
+        # The level taken at the first edge after reset is the starting copy, not a change.
         n.toggle_meta = given.toggle & 1
         n.toggle_sync = s.toggle_meta
         n.toggle_seen = s.toggle_sync
+        if not s.toggle_copied:
+            n.toggle_sync = n.toggle_seen = n.toggle_meta
+            n.toggle_copied = 1
         if s.toggle_sync != s.toggle_seen:
             n.code = code_in
             n.valid = 1
