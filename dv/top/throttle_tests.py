@@ -110,6 +110,15 @@ class ThrottleTest(BdfTest):
             dut.mon_temp_toggle.value = self.toggle
         return cocotb.start_soon(self.drive_at(e0, change))
 
+    def change_code(self, edge, code):
+        """Put a new code on the bus without a toggle change, first sampled at edge."""
+        self.unit.set_code(edge, code)
+        dut = cocotb.top
+
+        def change():
+            dut.mon_temp_code.value = code
+        return cocotb.start_soon(self.drive_at(edge, change))
+
     def warn(self, e0, level):
         self.unit.warn(e0, level)
         dut = cocotb.top
@@ -576,7 +585,8 @@ class ThrottleTopUpTest(ThrottleTest, top_tests.TopUpTest):
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
 class ThrottleResetTest(ThrottleTest):
     """The first APB access after rst_n with throttling enabled before it, START before the
-    first conversion after rst_n, and a toggle already high when rst_n is released."""
+    first conversion after rst_n, a toggle high or falling at the release of rst_n with the
+    code bus changing after it, and toggle changes at the unit's first two edges."""
 
     async def reset_block(self, toggle=None, code=None):
         """Pulse rst_n, with the sensor ports set while it is low, and restart the model."""
@@ -610,20 +620,36 @@ class ThrottleResetTest(ThrottleTest):
                     f"{sorted(hex(v) for v in values)}")
         self.progress(f"{label}: THR_STATUS {transfer.prdata:#010x} at edge {release + 2}")
 
+    async def check_start(self, run, sessions, label, code):
+        """Read THR_STATUS, then START a run without a timeout, which is refused with code 29
+        or 30 while the taken code is critical or none is valid, and otherwise with 31."""
+        await self.check_status(label)
+        await self.refused(run, sessions, f"{label}, START", code, timeout=0)
+
     async def scenario(self):
         await self.configure(BASE_CONFIG)
         await self.settle(CODE_OF_LEVEL[1])
         await self.check_status("level 1 before rst_n")
+        run, sessions = self.run_config()
 
-        # First access a read of THR_STATUS, with the toggle left high through rst_n
+        # First access a read of THR_STATUS, with the toggle left high through rst_n and a
+        # critical code on the bus from the unit's second edge, which is never taken
         release = await self.reset_block()
+        self.change_code(release + RESET_RELEASE_EDGES + 1, CODE_CRITICAL)
         await self.first_status(release, "first read after rst_n")
         await self.configure(BASE_CONFIG)
         await wait_cycles(FIRST_CONVERSION_GAP)
-        await self.check_status("toggle left high through rst_n")
+        await self.check_start(run, sessions, "toggle left high, critical code after release",
+                               config_check.THR_STALE)
+
+        # The next conversion is the toggle's fall
+        await self.settle(CODE_OF_LEVEL[1])
+        await self.check_start(run, sessions, "toggle falls after release",
+                               config_check.THR_TIMEOUT)
 
         # First access the write that enables throttling, then START before any conversion,
         # with the toggle falling while rst_n is low, which is no change
+        await self.settle(CODE_OF_LEVEL[2])
         release = await self.reset_block(toggle=0, code=CODE_OF_LEVEL[1])
         ctrl = BASE_CONFIG.words(self.params)[regs.THR_CTRL]
         transfer = await self.regs.write(regs.THR_CTRL, ctrl, at_edge=release + 2)
@@ -633,26 +659,33 @@ class ThrottleResetTest(ThrottleTest):
         await self.regs.read(regs.THR_CTRL)
         await self.configure(BASE_CONFIG)
         await self.check_status("enabled in the first write after rst_n")
-        run, sessions = self.run_config()
         await self.refused(run, sessions, "START before the first conversion",
                            config_check.THR_STALE)
 
-        # Toggle high and code at level 2 while rst_n is low
-        release = await self.reset_block(toggle=1, code=CODE_OF_LEVEL[2])
+        # Toggle left high with a critical code, and a level 0 code on the bus from the
+        # unit's third edge, where a toggle counted as a change would take it
+        await self.settle(CODE_CRITICAL)
+        release = await self.reset_block()
+        self.change_code(release + RESET_RELEASE_EDGES + 2, CODE_OF_LEVEL[0])
         await wait_cycles(release + 2 - current_cycle())
         await self.configure(BASE_CONFIG)
         await wait_cycles(FIRST_CONVERSION_GAP)
-        await self.check_status("toggle high at release")
-        edge = current_cycle()
-        trace = self.unit.trace(edge)
-        self.expect(trace.value("valid", edge) and trace.level(edge) == 2,
-                    "the model did not take the code of a toggle high at release")
-        await self.refused(run, sessions, "toggle high at release, no timeout",
-                           config_check.THR_TIMEOUT, timeout=0)
+        await self.check_start(run, sessions, "toggle left high, level 0 code after release",
+                               config_check.THR_STALE)
+        await self.settle(CODE_OF_LEVEL[2])
+        await self.check_start(run, sessions, "toggle falls after the level 0 code",
+                               config_check.THR_TIMEOUT)
 
-        # The next conversion is the toggle's fall
-        await self.settle(CODE_OF_LEVEL[1])
-        await self.check_status("toggle falls after release")
+        # Toggle changes first taken at the unit's first edge and at its second
+        for offset, label, code in ((0, "toggle change at the first edge", config_check.THR_STALE),
+                                    (1, "toggle change at the second edge",
+                                     config_check.THR_TIMEOUT)):
+            release = await self.reset_block()
+            self.convert(release + RESET_RELEASE_EDGES + offset, CODE_OF_LEVEL[1])
+            await wait_cycles(release + 2 - current_cycle())
+            await self.configure(BASE_CONFIG)
+            await wait_cycles(FIRST_CONVERSION_GAP)
+            await self.check_start(run, sessions, label, code)
 
     async def refused(self, run, sessions, label, code, **fields):
         if fields:
