@@ -1,4 +1,4 @@
-// Throttle run counter proof wrapper
+// Throttle proof wrapper
 
 module bdf_throttle_formal #(
     parameter integer TEMP_WIDTH = 6
@@ -72,6 +72,7 @@ module bdf_throttle_formal #(
     added_q      <= thr_added;
   end
 
+`ifdef COUNTERS
   always @(posedge clk) begin
     if (!started_q) begin
       // Counters of the run start from zero after rst_n
@@ -98,5 +99,46 @@ module bdf_throttle_formal #(
       assert (thr_max_level == ((thr_run_q && level_q > max_level_q) ? level_q : max_level_q));
     end
   end
+`endif
+
+`ifdef TAKE
+  // Toggle levels taken at the last four edges, newest first, the code taken at the last
+  // edge, and the edges taken since the release, saturating at 7
+  logic [           3:0] toggle_history_q;
+  logic [TEMP_WIDTH-1:0] code_in_q;
+  logic [TEMP_WIDTH-1:0] code_q;
+  logic                  valid_q;
+  logic [           2:0] live_edges_q = 3'd0;
+  logic                  checked_q = 1'b0;
+  logic                  take_due;
+
+  always_ff @(posedge clk) begin
+    toggle_history_q <= {toggle_history_q[2:0], mon_temp_toggle};
+    code_in_q        <= mon_temp_code;
+    code_q           <= thr_code;
+    valid_q          <= thr_valid;
+    checked_q        <= 1'b1;
+    if (!rst_n) begin
+      live_edges_q <= 3'd0;
+    end else if (live_edges_q != 3'd7) begin
+      live_edges_q <= live_edges_q + 3'd1;
+    end
+  end
+
+  // A code is due two edges after the first synchronizer flop took a new level, when the
+  // level before it was taken after the release too. The level taken at the first edge
+  // after the release is the starting copy and takes no code.
+  assign take_due = (live_edges_q >= 3'd4) && (toggle_history_q[2] != toggle_history_q[3]);
+
+  always @(posedge clk) begin
+    if (checked_q) begin
+      if (take_due) begin
+        assert (thr_valid && thr_code == code_in_q);
+      end else begin
+        assert (thr_valid == valid_q && thr_code == code_q);
+      end
+    end
+  end
+`endif
 
 endmodule

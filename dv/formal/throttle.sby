@@ -1,3 +1,7 @@
+[tasks]
+counters
+take
+
 [options]
 timeout 120
 mode prove
@@ -6,7 +10,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -Werror=unconnected-input-port -D FORMAL -I . --top bdf_throttle_formal bdf_sync.v bdf_throttle.v bdf_throttle_formal.sv
+counters: read_slang -Werror=unconnected-input-port -D FORMAL -D COUNTERS -I . --top bdf_throttle_formal bdf_sync.v bdf_throttle.v bdf_throttle_formal.sv
+take: read_slang -Werror=unconnected-input-port -D FORMAL -D TAKE -I . --top bdf_throttle_formal bdf_sync.v bdf_throttle.v bdf_throttle_formal.sv
 prep -top bdf_throttle_formal
 
 [files]
