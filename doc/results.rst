@@ -726,8 +726,8 @@ Formal proofs and mutants
   limit. Exits reached later than cycle 160 are not proved.
 * ``occ_pulses``, ``seq_exit`` and ``seq_response`` are bounded proofs on narrowed
   settings, and bridge liveness (no request lost) is not proved.
-* The throttle counter properties of ``thr_counters`` have no bound SVA checker, so no
-  simulation checks them.
+* The throttle counter properties of ``thr_counters`` and the take rule of ``thr_take``
+  have no bound SVA checker, so no simulation checks them as assertions.
 * The formal wrappers repeat parts of the top-level port connections, because each
   connects a different subset of units with its own tie-offs.
 * M09 is equivalent by argument only and waived. Its eqy proof held before memory BIST.

@@ -944,7 +944,13 @@ every shift pulse, slice edge and wait cycle of a throttled run, ``THR_STATUS``,
 ``THR_RUN``, ``THR_ADDED``, the refusal codes and the outcome of an abort in a wait cycle.
 ``dv/model/test_throttle.py`` checks it against hand-worked cases. The unit bench
 ``dv/units/throttle`` runs ``bdf_throttle`` at ``TEMP_WIDTH`` 6 and 16 against a cycle
-reference of its own, with the counter saturation reached from a preloaded value.
+reference of its own, with the counter saturation reached from a preloaded value. Its
+``toggle_at_release`` test releases ``rst_n`` with the toggle high or low and its last
+change long past, puts a critical or a level 0 code on the bus at the second or third
+edge after the release, and checks that the code stays 0 and not valid at level 3 until
+the next toggle change, which is taken at ``e0`` + 2. It also changes the toggle at the
+first edge after the release, which takes no code, and at the second, which is taken at
+the fourth edge.
 
 The groups of ``dv/top/test_throttle.py`` run on the small build. Each scenario first
 runs once unthrottled, and the throttled run must then give the same records,
@@ -971,8 +977,11 @@ the cycle that the model gives. The sensor and the warning change on the falling
    * - ``throttle_topup``
      - a top-up run at level 3, which throttling must leave at full rate
    * - ``throttle_resets``
-     - the first access after ``rst_n`` with throttling on, and a toggle high or falling
-       around the release of ``rst_n``
+     - the first access after ``rst_n`` with throttling on, a toggle left high through
+       ``rst_n`` with a critical or a level 0 code put on the bus after the release
+       (``THR_STATUS`` not valid and START refused with code 30 until the next toggle
+       change), a toggle falling while ``rst_n`` is low, and toggle changes at the unit's
+       first edge (no code) and second edge (code taken, START refused with code 31)
    * - ``throttle_tap``
      - the first bridge access after a TAP reset, and a TAP-started run held at level 3
        and ended by ``trst_n``
@@ -1581,6 +1590,14 @@ first cycle only, except the bridge proofs. Both resets are free in ``bridge_onc
        ``thr_max_level`` is the highest level of any cycle of a throttled run.
      - ``abc pdr``
      - unbounded
+   * - ``thr_take``
+     - ``bdf_throttle``; ``TEMP_WIDTH`` = 6; code and toggle free
+     - The code and the valid flag change only at the edge two after the first
+       synchronizer flop took a new toggle level, and there they take the code on the
+       pins, unless the level before it was the one taken at the first edge after
+       ``rst_n``.
+     - ``abc pdr``
+     - unbounded
 
 The four ``domain`` proofs share one wrapper, and each task reads it with its own
 define, so each proves one group of the assertions. START, ABORT, the TAP reset level,
@@ -1693,6 +1710,9 @@ no proof took more than a third of its limit in either run.
    * - ``thr_counters``
      - 7 s
      - 120 s
+   * - ``thr_take``
+     - 1 s
+     - 120 s
    * - ``domain_scope``, ``domain_scan``
      - 3 s each
      - 120 s each
@@ -1742,6 +1762,9 @@ first session invariant first. On a copy of the wrapper without the invariants, 
 failed the capture hit assertion of ``domain_clock`` at step 34, in 152 s. The same
 single task at 3 domains and 3 points of each kind passed once, in 611 s under a load
 average near 20, before the split.
+
+``thr_take`` passed in 1 s, and ``dv/formal/run.py --faults -j 1 F31 F32`` caught both
+rows in 1 s each.
 The ``abc pdr`` engine proves the property unbounded, so it covers the handshake
 timeout of 65,536 cycles and the retry after it, which no bounded run of this size
 reaches.
@@ -2032,6 +2055,14 @@ for any of them.
      - ``async_fifo``
      - ``bdf_async_fifo`` raises a new request while the previous answer is still high
      - FAIL, read pointer differs from the head word number after the emptying
+   * - F31
+     - ``thr_take``
+     - ``bdf_throttle`` takes a code for a toggle that is high at the release of ``rst_n``
+     - FAIL, code taken with no toggle change after the first edge
+   * - F32
+     - ``thr_take``
+     - ``bdf_throttle`` never arms the take after ``rst_n``
+     - FAIL, no code taken two edges after a toggle change
 
 Known issues
 ------------
