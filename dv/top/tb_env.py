@@ -1005,6 +1005,13 @@ class BdfEnv(uvm_env):
         dut.tms.value = 1
         dut.tdi.value = 0
 
+        # Quiet the sensor and the supply monitor before the reset
+        # A test that follows another in one simulation finds the toggle where that test left
+        # it, and a level held through rst_n is the unit's starting copy, not a conversion.
+        dut.mon_temp_code.value = 0
+        dut.mon_temp_toggle.value = 0
+        dut.mon_vdd_warn.value = 0
+
         # Hold both resets high and both clocks off for one period before the reset
         # Every variable starts from a random value, and an asynchronous reset that
         # starts low acts only at the next clock edge, so both resets get a falling edge.
