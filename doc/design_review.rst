@@ -344,8 +344,8 @@ the rest of the plan.
        period exceeds ``DIV`` only in cycles in which a stream wait is pending, and the
        bound checker ``bdf_thr_checker`` allows wait cycles only in throttled BIST loads.
      - ``bdf_thr_checker`` bound on every top-level build, with ``ThrottleTopUpTest`` (a
-       top-up run at level 3) and the stream tests run with throttling enabled at level 2
-       and 3.
+       top-up run at level 3). No stream test runs with throttling enabled (Results and
+       known issues, Shift throttling).
    * - Exact-cycle level timing across an asynchronous input: with a sensor on a clock of
        its own, which ``clk`` edge samples a change depends on the simulator's event order,
        and at ``DIV`` 2 with ``GAP_2`` 255 one period lasts 257 or 2 cycles.

@@ -2959,10 +2959,12 @@ run.
   supply request is off).
 
 After ``rst_n`` the code reads 0, the flags are clear and the code is not valid, so the
-level in force is 3 until the first conversion is taken. The level of ``mon_temp_toggle``
-that the first synchronizer flop takes at the first ``clk`` edge after the block leaves
-reset (the second edge after ``rst_n`` rises) is the block's starting copy of the toggle,
-and no code is taken for it, whether it is high or low. Only a change taken at a later
+level in force is 3 until the first conversion is taken. The flags are compared with the
+thresholds only once a code is valid, so they stay clear until then whatever the
+thresholds. The level of ``mon_temp_toggle`` that the first synchronizer flop takes at the
+first ``clk`` edge after the block leaves reset (the third edge after ``rst_n`` rises) is
+the block's starting copy of the toggle, and no code is taken for it, whether it is high
+or low. Only a change taken at a later
 edge counts as a conversion, so every code is taken inside the sensor's hold time.
 
 Throttling is on when ``THR_CTRL.enable`` is set. It applies to a run when it is on at

@@ -532,7 +532,10 @@ Shift throttling
 
 ``bdf_throttle`` runs on ``clk`` in every cycle, idle too. The toggle and the warning
 pass ``bdf_sync``, and the code is taken into ``thr_code_q`` in the cycle after the
-synchronized toggle differs from its registered copy. Each stage is one register:
+synchronized toggle differs from its registered copy. The synchronizer and the copy reset
+low, so ``thr_arm_q`` counts the first three edges after ``rst_n`` and enables the take
+only once the copy holds the level sampled at the first of them. A toggle that is high
+through the release therefore takes no code. Each stage is one register:
 
 .. list-table::
    :header-rows: 1
