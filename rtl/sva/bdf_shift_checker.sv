@@ -54,6 +54,7 @@ module bdf_shift_checker #(
   `include "bdf_defs.vh"
 
   localparam integer AGE_MAX = 255;
+  localparam [31:0] LOAD_AGE_MAX = 32'hFFFF_FFFF;
   localparam integer RAW_PERIODS = ((NUM_CHAINS + NUM_CHANNELS - 1) / NUM_CHANNELS) *
       (MAX_CHAIN_LEN + 1);
 
@@ -153,12 +154,13 @@ module bdf_shift_checker #(
         window_age_q <= window_age_q + 8'd1;
       end
 
+      // Saturate both counts, because only the timeout bounds a stream wait
       if (shift_lead_w0 || shift_window_w0) begin
         since_w0_q <= 8'd1;
         since_w0_valid_q <= 1'b1;
       end else if (shift_load_start || shift_raw_first || shift_done) begin
         since_w0_valid_q <= 1'b0;
-      end else begin
+      end else if (since_w0_q != 8'(AGE_MAX)) begin
         since_w0_q <= since_w0_q + 8'd1;
       end
 
@@ -167,7 +169,7 @@ module bdf_shift_checker #(
         since_load_valid_q <= 1'b1;
       end else if (seq_sess_start || shift_done) begin
         since_load_valid_q <= 1'b0;
-      end else if (!shift_thr_wait) begin
+      end else if (!shift_thr_wait && since_load_q != LOAD_AGE_MAX) begin
         since_load_q <= since_load_q + 32'd1;
       end
 
@@ -215,6 +217,17 @@ module bdf_shift_checker #(
       (10'(capture_age) + 10'd2 <= 10'(seq_se_pre) + 10'(seq_nslot));
   assign capture_pending = (shift_window_w0 || capture_window_q) &&
       (10'(capture_age) + 10'd2 <= 10'(seq_se_pre) + 10'(seq_nslot));
+
+  // Saturated counts of the window and the pattern period
+  // A held count stands for a wait at least that long. It never equals the pin-mode
+  // value, which is below it, and it passes every lower bound of stream mode.
+  logic since_w0_full;
+  logic since_load_full;
+  logic [7:0] slice0_offset;
+
+  assign since_w0_full   = since_w0_q == 8'(AGE_MAX);
+  assign since_load_full = since_load_q == LOAD_AGE_MAX;
+  assign slice0_offset   = 8'(seq_window) - 8'(half);
 
   logic capture_low;
   logic slice_before_early;
@@ -293,22 +306,24 @@ module bdf_shift_checker #(
   slice0_after_w0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first) && !ssn_stream |->
-      since_w0_valid_q && since_w0_q == 8'(seq_window) - 8'(half));
+      since_w0_valid_q && !since_w0_full && since_w0_q == slice0_offset);
 
   // A stream wait only ever moves slice 0 later
   slice0_after_w0_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((shift_load_start && (!rerun || since_w0_valid_q)) || shift_raw_first) && ssn_stream |->
-      since_w0_valid_q && since_w0_q >= 8'(seq_window) - 8'(half));
+      since_w0_valid_q && (since_w0_full || since_w0_q >= slice0_offset));
 
   // Pattern period is L * DIV + WN, or longer by the stream waits, not counting throttle waits
   pattern_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_load_start && since_load_valid_q && !ssn_stream |-> since_load_q == period);
+      shift_load_start && since_load_valid_q && !ssn_stream |->
+      !since_load_full && since_load_q == period);
 
   pattern_period_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_load_start && since_load_valid_q && ssn_stream |-> since_load_q >= period);
+      shift_load_start && since_load_valid_q && ssn_stream |->
+      since_load_full || since_load_q >= period);
 
   // Channel words in top-up sessions, raw bits one cycle after their slice edge in a re-run
   chan_strobe_events :
