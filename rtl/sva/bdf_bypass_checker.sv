@@ -32,6 +32,8 @@ module bdf_bypass_checker #(
   localparam integer RAW_PERIODS = ((NUM_CHAINS + NUM_CHANNELS - 1) / NUM_CHANNELS) *
       (MAX_CHAIN_LEN + 1);
 
+  localparam [31:0] PERIOD_MAX = 32'hFFFF_FFFF;
+
   logic [3:0] div;
 
   always_comb begin
@@ -46,15 +48,18 @@ module bdf_bypass_checker #(
   // session when a stream abort cuts it in a wait
   logic raw_active_q;
   logic [31:0] raw_count_q;
-  logic [31:0] raw_gap_q;
-  logic [31:0] raw_waits_q;
+  logic [31:0] raw_period_q;
+  logic raw_waited_q;
+  logic raw_wait_cycle;
+
+  assign raw_wait_cycle = ssn_stream && shift_raw_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       raw_active_q <= 1'b0;
-      raw_count_q <= 32'd0;
-      raw_gap_q <= 32'd0;
-      raw_waits_q <= 32'd0;
+      raw_count_q  <= 32'd0;
+      raw_period_q <= 32'd0;
+      raw_waited_q <= 1'b0;
     end else begin
       if (shift_raw_slice) begin
         raw_active_q <= 1'b1;
@@ -68,13 +73,19 @@ module bdf_bypass_checker #(
         raw_count_q <= raw_count_q + 32'd1;
       end
 
-      raw_gap_q <= shift_raw_slice ? 32'd1 : raw_gap_q + 32'd1;
-
-      // Count the cycles that a streamed raw unload waits for a free transmit entry
+      // Count the cycles since the last raw slice, leaving out those in which a streamed raw
+      // unload waits for a free transmit entry. A wait is only flagged, because it lasts as
+      // long as the tester keeps the FIFO full.
       if (shift_raw_slice) begin
-        raw_waits_q <= 32'd0;
-      end else if (ssn_stream && shift_raw_wait) begin
-        raw_waits_q <= raw_waits_q + 32'd1;
+        raw_period_q <= 32'd1;
+        raw_waited_q <= 1'b0;
+      end else begin
+        if (!raw_wait_cycle && raw_period_q != PERIOD_MAX) begin
+          raw_period_q <= raw_period_q + 32'd1;
+        end
+        if (raw_wait_cycle) begin
+          raw_waited_q <= 1'b1;
+        end
       end
     end
   end
@@ -100,7 +111,7 @@ module bdf_bypass_checker #(
   // In stream mode a period stretches by the cycles that its raw unload waits
   raw_slice_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_raw_slice && !shift_raw_first |-> raw_gap_q == 32'(div) + raw_waits_q);
+      shift_raw_slice && !shift_raw_first |-> raw_period_q == 32'(div));
 
   raw_wait_in_stream :
   assert property (@(posedge clk) disable iff (!rst_n) shift_raw_wait |-> ssn_stream);
@@ -108,7 +119,7 @@ module bdf_bypass_checker #(
   raw_end_after_last_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_raw_end |-> raw_active_q && raw_count_q == 32'(RAW_PERIODS) &&
-      raw_gap_q == 32'(div) && raw_waits_q == 32'd0);
+      raw_period_q == 32'(div) && !raw_waited_q);
 
   raw_not_past_end :
   assert property (@(posedge clk) disable iff (!rst_n)
