@@ -379,6 +379,18 @@ same pulses, counted from the first, as in the stream run.
        for the 4-cycle crossing and the one-cycle uncertainty of ``w``), every pulse
        before the wait, the window's capture pulses included, must keep its stream run
        edge and every later one move by exactly that, and the signature must match
+   * - ``StreamLongPauseTest``
+     - ``stream_small``
+     - tester pauses longer than 255 cycles in top-up runs on die 0 at ``DIV`` 2 on 1-cycle
+       packets: INIT word 1 of load 1 sent 100 cycles after its take edge and slice 0 of
+       load 1 248 cycles after its own in a session of one pattern, so slice 0 comes about
+       257 cycles after ``W0``, then pauses of 280 to 511 cycles before an INIT word,
+       slice 0 or a later slice of four random loads of a 6-pattern session. Each held
+       word moves the pulses from the first one that it delays by its lateness, with the
+       tolerance of ``StreamFirstUseTest``, and words that delay the same pulse move it by
+       the latest of them. Every earlier pulse, the capture pulses of the window before
+       included, keeps its edge, the exit request moves by the sum of the waits, and the
+       records and ``STREAM_RX_COUNT`` are those of the model
    * - ``StreamFieldTest``
      - ``stream_small``, ``stream_narrow``
      - 16-pattern top-up through in parts that span two bus cycles or end at the packet's

@@ -510,6 +510,86 @@ class StreamTest(CheckedTest):
         self.expect(requests[:1] == [request], f"{label}: rst_req rose at edge {requests[:1]}, "
                     f"the stream run timing gives {request}")
 
+    def held_schedule(self, plan, words, pauses):
+        """Put a run's words on the tester schedule with some held back. pauses maps a word
+        to the cycles after its take edge before which the tester does not send it. The
+        words after it follow on the schedule, with their take edges moved by as much.
+        Returns (word, take edge, write edge) of each held word, in order."""
+        take = self.take_edges(plan)
+        field = stream.Field.of(plan.config, self.setups[plan.die].channels)
+        write_edge = self.env.write_edge(plan.die, field, self.env.bus.format, plan.start_edge)
+        first = self.env.next_packet()
+        held, moved, late = {}, [], 0
+        for word, edge in enumerate(take[:len(words)]):
+            if word in pauses:
+                late = max(late, pauses[word] + 4)
+                packet = first
+                while write_edge(packet) < edge + pauses[word]:
+                    packet += 1
+                held[word] = packet
+            moved.append(edge + late)
+        packets = stream.tester_schedule(moved, write_edge, first, len(words), held=held)
+        self.env.bus.builder.put_schedule(field, packets, words)
+        plan.words, plan.packets = words, packets
+        return [(word, take[word], write_edge(packets[word])) for word in sorted(pauses)]
+
+    def check_moved_pulses(self, plan, label, held):
+        """Every pulse of every domain at its stream run edge, moved by the waits for the
+        held words, which held_schedule gives. A word of a load's INIT steps or slice 0
+        moves the load from shift pulse 0 on and a word of slice t from pulse t, so the
+        capture pulses of the window before stay in place. Words that move the same pulse
+        wait together, and the pulse waits for the latest of them. Returns the sum of the
+        moves, None if a pulse is missing."""
+        die = self.die(plan.die)
+        session = plan.sessions[0]
+        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, self.params)
+        per_load = len(load_timeline.channel_edges())
+        first_pulse = plan.start_edge + stream.StreamRunTimeline(
+            plan.run, plan.sessions, self.params, plan.config).first_pulses()[0]
+        expected = [timeline.session_clock_edges(load_timeline, session.patterns, domain)
+                    for domain in range(self.params["NUM_DOMAINS"])]
+        observed = [self.test_pulses(die, domain, plan.start_edge)
+                    for domain in range(self.params["NUM_DOMAINS"])]
+
+        # Group the held words by the first pulse that they move
+        groups = {}
+        for word, take_edge, written in held:
+            load, index = divmod(word, per_load)
+            moved_from = load * load_timeline.period + load_timeline.shift_pulse(
+                max(0, index - load_timeline.init))
+            groups.setdefault(moved_from, []).append((word, take_edge, written))
+
+        # Measure each move at the first pulse that it moves, on top of the moves before it
+        moves, delay = [], 0
+        for moved_from, words in sorted(groups.items()):
+            index = sum(1 for edge in expected[0] if edge < moved_from)
+            if not self.expect(len(observed[0]) > index, f"{label}: {len(observed[0])} pulses"):
+                return None
+            step = observed[0][index] - (first_pulse + expected[0][index] + delay)
+            bound = max(written - (take_edge + delay) for _, take_edge, written in words)
+            names = [word for word, _, _ in words]
+            self.expect(bound - 1 <= step <= bound + 5, f"{label}: pulse {index} moved {step} "
+                        f"cycles for words {names} written up to {bound} cycles after their "
+                        f"take edges")
+            self.progress(f"{label}: pulse {index} moved {step} cycles for words {names} "
+                          f"written up to {bound} late")
+            delay += step
+            moves.append((moved_from, delay))
+
+        # Compare every pulse
+        def moved(edge):
+            return next((total for start, total in reversed(moves) if edge >= start), 0)
+
+        for domain, (edges, seen) in enumerate(zip(expected, observed)):
+            edges = [first_pulse + edge + moved(edge) for edge in edges]
+            if edges != seen:
+                wrong = next((i for i, (a, b) in enumerate(zip(seen, edges)) if a != b),
+                             min(len(seen), len(edges)))
+                self.fail(f"{label}: domain {domain} has {len(seen)} pulses, expected "
+                          f"{len(edges)}; first difference at pulse {wrong}: "
+                          f"{seen[wrong:wrong + 3]} against {edges[wrong:wrong + 3]}")
+        return delay
+
     def check_raw(self, plan, monitor, label, complete=True):
         """Every raw word against the model, in order."""
         expected = []
@@ -1781,24 +1861,13 @@ class StreamFirstUseTest(ResetScenarios):
         await self.program(1, rerun_run, rerun_sessions)
         await Combine(cocotb.start_soon(self.start(topup)), cocotb.start_soon(self.start(rerun)))
 
-        # Send the words before the late one on the schedule and the rest after a wait, with
-        # their take edges moved by about the wait
+        # Send the words before the late one on the schedule and the rest after a wait
         words = stream.topup_words(self.model, run, sessions)
         late = late_word(run, sessions[0])
-        take = self.take_edges(topup)
-        field = stream.Field.of(topup.config, self.channels)
-        write_edge = self.env.write_edge(0, field, self.env.bus.format, topup.start_edge)
-        first = self.env.next_packet()
-        late_packet = next(packet for packet in range(first, first + 8192)
-                           if write_edge(packet) >= take[late] + late_cycles)
-        moved = take[:late] + [edge + late_cycles + 4 for edge in take[late:]]
-        packets = stream.tester_schedule(moved, write_edge, first, len(words),
-                                         held={late: late_packet})
-        self.env.bus.builder.put_schedule(field, packets, words)
-        topup.words, topup.packets = words, packets
-        written = write_edge(packets[late])
+        held = self.held_schedule(topup, words, {late: late_cycles})
+        _, take_edge, written = held[0]
         self.progress(f"{label}: word {late} written at S + {written}, taken at S + "
-                      f"{take[late]} on time")
+                      f"{take_edge} on time")
 
         await Combine(*[cocotb.start_soon(self.wait_idle(plan.die, self.run_cycles(
             plan.run, plan.sessions, plan.config) + late_cycles)) for plan in (topup, rerun)])
@@ -1806,7 +1875,7 @@ class StreamFirstUseTest(ResetScenarios):
 
         # The top-up run waits for the late word and then keeps its pin-mode pulses
         die_label = f"{label}, die 0"
-        self.check_moved_pulses(topup, die_label, late, take[late], written)
+        self.check_moved_pulses(topup, die_label, held)
         self.check_quiet_channels(topup, die_label)
         await self.check_results(topup, die_label)
         await self.check_stream_status(topup, die_label, rx=len(words), tx=0)
@@ -1818,41 +1887,91 @@ class StreamFirstUseTest(ResetScenarios):
         await self.check_results(rerun, die_label)
         await self.check_stream_status(rerun, die_label, rx=0, tx=len(expected))
 
-    def check_moved_pulses(self, plan, label, late, take_edge, written):
-        """Every pulse of every domain at its stream run edge, those after the wait moved by
-        the cycles waited. A word in the lead-in or load 0 moves the whole session. A word of
-        window 0 leaves the window's capture pulses in place and moves load 1 on."""
-        die = self.die(plan.die)
-        session = plan.sessions[0]
-        load_timeline = timeline.LoadTimeline.for_session(plan.run, session, self.params)
-        per_load = len(load_timeline.channel_edges())
-        moved_from = 0 if late < per_load else load_timeline.period
-        first_pulse = plan.start_edge + stream.StreamRunTimeline(
-            plan.run, plan.sessions, self.params, plan.config).first_pulses()[0]
 
-        # Measure the move at the first pulse after the wait
-        expected = [timeline.session_clock_edges(load_timeline, session.patterns, domain)
-                    for domain in range(self.params["NUM_DOMAINS"])]
-        observed = [self.test_pulses(die, domain, plan.start_edge)
-                    for domain in range(self.params["NUM_DOMAINS"])]
-        index = sum(1 for edge in expected[0] if edge < moved_from)
-        if not self.expect(len(observed[0]) > index, f"{label}: {len(observed[0])} pulses"):
-            return
-        delay = observed[0][index] - (first_pulse + expected[0][index])
-        bound = written - take_edge
-        self.expect(bound - 1 <= delay <= bound + 5, f"{label}: the run moved {delay} cycles "
-                    f"for a word written {bound} cycles after its take edge")
-        self.progress(f"{label}: moved {delay} cycles for a word written {bound} late")
+# Long tester pauses
 
-        # Compare every pulse
-        for domain, (edges, seen) in enumerate(zip(expected, observed)):
-            edges = [first_pulse + edge + (delay if edge >= moved_from else 0) for edge in edges]
-            if edges != seen:
-                wrong = next((i for i, (a, b) in enumerate(zip(seen, edges)) if a != b),
-                             min(len(seen), len(edges)))
-                self.fail(f"{label}: domain {domain} has {len(seen)} pulses, expected "
-                          f"{len(edges)}; first difference at pulse {wrong}: "
-                          f"{seen[wrong:wrong + 3]} against {edges[wrong:wrong + 3]}")
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class StreamLongPauseTest(StreamTest):
+    """Top-up runs on die 0 at DIV 2 on 1-cycle packets whose tester pauses for longer than
+    255 cycles, with die 1's node off. In a session of one pattern INIT word 1 of load 1
+    comes 100 cycles after its take edge and load 1's slice 0 248 cycles after its own, so
+    slice 0 is presented past both the pin-mode edge and the second edge after the last
+    INIT step, about 257 cycles after W0. Then a longer session pauses for 280 to 511
+    cycles before an INIT word, slice 0 or another slice of random loads."""
+
+    RANDOM_PATTERNS = 6
+    RANDOM_LOADS = 4
+    SHORTEST_PAUSE = 280
+    LONGEST_PAUSE = 511
+
+    # Crossing of a word from its write edge to the edge that takes it, as the run moves
+    CROSSING_CYCLES = 3
+
+    async def scenario(self):
+        config = receive_only(0, 1)
+
+        # Hold back INIT word 1 and slice 0 of load 1
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, 1, checkpoint=1)]
+        init = self.model.init_eff(run, sessions[0])
+        per_load = init + self.params["MAX_CHAIN_LEN"]
+        await self.paused_run("INIT word 1 and slice 0 of load 1 held back", run, sessions,
+                              config, {per_load + 1: 100, per_load + init: 248})
+
+        # Pause before random words of random loads
+        run = Globals(sessions=1, seeds=self.seeds(), div_sel=0, timeout=0xFFFF)
+        sessions = [self.topup(run, self.RANDOM_PATTERNS, checkpoint=2)]
+        await self.paused_run("random pauses", run, sessions, config,
+                              self.random_pauses(run, sessions[0]))
+
+    def random_pauses(self, run, session):
+        """A pause in each of some random loads, at a random INIT word, at slice 0 or at a
+        random later slice, counted from the word's take edge in a run without waits."""
+        init = self.model.init_eff(run, session)
+        length = self.params["MAX_CHAIN_LEN"]
+        loads = sorted(self.rng.sample(range(session.patterns + 1), self.RANDOM_LOADS))
+        kinds = ["INIT word", "slice 0", "slice 0", "later slice"]
+        self.rng.shuffle(kinds)
+        pauses, late = {}, 0
+        for load, kind in zip(loads, kinds):
+            index = {"INIT word": self.rng.randrange(init), "slice 0": init,
+                     "later slice": init + self.rng.randrange(1, length)}[kind]
+            pause = self.rng.randint(self.SHORTEST_PAUSE, self.LONGEST_PAUSE)
+            late += pause
+            pauses[load * (init + length) + index] = late
+            self.progress(f"random pauses: {pause} cycles at the {kind} of load {load}, "
+                          f"word {index} of the load")
+            late += self.CROSSING_CYCLES
+        return pauses
+
+    async def paused_run(self, label, run, sessions, config, pauses):
+        """One top-up run with held words, against the model and the moved timeline."""
+        self.with_goldens(run, sessions)
+        plan = self.plan(0, run, sessions, config)
+        await self.enable_stream([config, None], config.packet_cycles)
+        await self.program(0, run, sessions)
+        await self.start(plan)
+        words = stream.topup_words(self.model, run, sessions)
+        held = self.held_schedule(plan, words, pauses)
+        for word, take_edge, written in held:
+            self.progress(f"{label}: word {word} written at S + {written}, "
+                          f"{written - take_edge} cycles after its take edge")
+        await self.wait_idle(0, self.run_cycles(run, sessions, config) + max(pauses.values()))
+        await Timer(64 * PERIOD_PS, unit="ps")
+
+        # Pulses and exit request moved by the waits, records of the model
+        delay = self.check_moved_pulses(plan, label, held)
+        if delay is not None:
+            requests = self.die(0).logs["rst_req"].bit_rises(0, plan.start_edge)
+            request = plan.start_edge + stream.StreamRunTimeline(
+                run, sessions, self.params, config).stop() + 1 + delay
+            self.expect(requests[:1] == [request], f"{label}: rst_req rose at edge "
+                        f"{requests[:1]}, the stream run timing moved by {delay} gives {request}")
+        self.check_quiet_channels(plan, label)
+        await self.check_results(plan, label)
+        await self.check_stream_status(plan, label, rx=len(words), tx=0)
+        self.progress(f"{label}: pulses, exit request, records and word count checked")
 
 
 # Field positions

@@ -27,7 +27,7 @@ GROUPS = {
     "stream_small_rerun": ("stream_small", ["StreamRerunTest"]),
     "stream_small_raw_reset": ("stream_small", ["StreamRawResetTest"]),
     "stream_small_field": ("stream_small", ["StreamFieldTest"]),
-    "stream_small_first": ("stream_small", ["StreamFirstUseTest"]),
+    "stream_small_first": ("stream_small", ["StreamFirstUseTest", "StreamLongPauseTest"]),
     "stream_small8": ("stream_small8", ["StreamTopUpTest", "StreamRerunTest"]),
     "stream_narrow": ("stream_narrow", ["StreamFieldTest"]),
     "stream_narrow_raw": ("stream_narrow", ["StreamLongPacketTest"]),
