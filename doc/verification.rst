@@ -1832,7 +1832,9 @@ Each property is also a concurrent assertion in a bound checker of
    * - ``seq_response``
      - ``bdf_exit_checker``: ``exit_run_reports``, and ``exit_abort_bounded``, which
        limits the time from an ABORT in test mode to ``rst_req`` to
-       (``MAX_CHAIN_LEN`` + 4) x 8 + 272 cycles
+       (``MAX_CHAIN_LEN`` + 4) x 8 + 272 cycles. A key taken in the exit handshake is
+       left out, because a handshake retry waits with ``rst_req`` low for as long as
+       ``rst_ack`` stays high
    * - ``domain_scope``
      - ``bdf_domain_checker``: ``a_scope_from_start``, ``a_scope_held_in_run``,
        ``a_other_outputs_low``

@@ -353,6 +353,7 @@ bind bdf_lbist_top bdf_exit_checker #(
     .occ_enable(u_occ.occ_enable_q),
     .rf_abort(rf_abort),
     .seq_mode(seq_mode),
+    .seq_state(seq_state),
     .seq_busy(seq_busy),
     .seq_evt_done(seq_evt_done),
     .seq_evt_cfg_error(seq_evt_cfg_error)

@@ -13,10 +13,13 @@ module bdf_exit_checker #(
     input wire [NUM_DOMAINS-1:0] occ_enable,
     input wire                   rf_abort,
     input wire [            1:0] seq_mode,
+    input wire [            3:0] seq_state,
     input wire                   seq_busy,
     input wire                   seq_evt_done,
     input wire                   seq_evt_cfg_error
 );
+
+  `include "bdf_defs.vh"
 
   // One pattern period at DIV = 8 with the longest window, the stop point and the exit steps
   localparam integer ABORT_LIMIT = (MAX_CHAIN_LEN + 4) * 8 + 2 * 128 + 16;
@@ -26,15 +29,19 @@ module bdf_exit_checker #(
       (MAX_CHAIN_LEN + 1) * 8;
   localparam integer WAIT_LAST = ABORT_LIMIT + RAW_LIMIT + 1;
   localparam integer WAIT_BITS = $clog2(WAIT_LAST + 1);
-  localparam [1:0] MODE_RERUN = 2'd2;
 
   logic [WAIT_BITS-1:0] abort_wait_q;
+  logic abort_before_exit;
 
   // Count the cycles from an ABORT in test mode until the reset request
+  // A key in the exit handshake is ignored or is a handshake retry, which waits with
+  // rst_req low for as long as rst_ack stays high, so it starts no count.
+  assign abort_before_exit = rf_abort && (seq_state < SEQ_EXIT_STOP);
+
   always_ff @(posedge clk) begin
     if (!rst_n || !seq_busy || !cut_test_mode || rst_req) begin
       abort_wait_q <= '0;
-    end else if (rf_abort || abort_wait_q != '0) begin
+    end else if (abort_before_exit || abort_wait_q != '0) begin
       if (abort_wait_q != WAIT_BITS'(WAIT_LAST)) begin
         abort_wait_q <= abort_wait_q + 1'b1;
       end
