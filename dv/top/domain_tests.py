@@ -22,6 +22,7 @@ from dv.top.tb_env import (
     RegisterMirror,
     current_cycle,
     edge_time,
+    now,
     read_value,
     wait_cycles,
     wait_until,
@@ -935,6 +936,98 @@ class ChipRetryTest(DomainBase):
         await self.regs.write(regs.STICKY, regs.STICKY_MASK)
         self.progress(f"{label}: retry taken at edge {taken}, rst_req rose again at "
                       f"{rises[:1]}, signature {record.last_signature:#x}")
+
+
+@pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")
+class ChipHeldAnswerRetryTest(DomainBase):
+    """A whole-chip retry that meets the old answer: rst_ack is withheld past the handshake
+    timeout and rises in the cycle that ends at the edge K that takes the ABORT key. The
+    retry drops rst_req at K + 1 and then waits with it low while rst_ack stays high for
+    two of the longest pattern periods at DIV 8, longer than an abort in a session may
+    take to reach the request, and a second ABORT key in that wait is ignored. rst_req
+    rises again once the synchronized rst_ack is low, and the run ends through the new
+    request with the model's signature."""
+
+    async def scenario(self):
+        responder = self.env.reset_controller
+        cut = self.env.cut
+        label = "retry with the old answer held"
+        self.prepare_whole_chip()
+        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
+        sessions = [self.session(patterns=2, **fields)]
+        run = Globals(sessions=1, seeds=self.fixed_seeds, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT,
+                      static_mask=self.static_mask())
+        self.with_goldens(run, self.padded(sessions))
+        result = self.model.run(run, self.padded(sessions), self.cut_model)
+        self.expect(not result.error_code, f"{label}: the model refuses the run")
+        held_cycles = 2 * (self.params["MAX_CHAIN_LEN"] * 8 + 127)
+
+        # Withhold rst_ack past the handshake timeout
+        responder.withhold()
+        await self.program(run, self.padded(sessions))
+        start_edge = await self.start()
+        request = await cut.wait_for("rst_req", lambda value: value == 1,
+                                     self.run_cycles(run, self.padded(sessions)))
+        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+
+        # Raise rst_ack in the cycle that ends at the edge that takes the key and hold it
+        access_edges = await self.access_edges()
+        planned = current_cycle() + 8
+        answer = cocotb.start_soon(self.held_answer(planned, held_cycles))
+        taken = await self.abort_taken_at(planned, access_edges, label)
+
+        # Send the key again while the retry waits
+        await wait_cycles(16)
+        again = await self.regs.write(regs.CTRL, regs.ABORT_KEY)
+        self.expect(not again.pslverr, f"{label}: the second key got PSLVERR")
+        ack_low = await answer
+        responder.answer()
+        await self.wait_idle(400)
+        self.env.scoreboard.mode = "idle"
+
+        # rst_req low from K + 1 until the synchronized rst_ack is low
+        edges = timeline.handshake_retry_edges(taken, ack_low)
+        changes = cut.logs["rst_req"].changes(edge_time(request + 1))
+        falls = [t // CLOCK_PERIOD_PS for t, _, new in changes if not new]
+        rises = [t // CLOCK_PERIOD_PS for t, _, new in changes if new]
+        self.expect(falls[:1] == [edges["request_low"]] and
+                    rises[:1] == [edges["request_high"]],
+                    f"{label}: rst_req fell at {falls[:1]} and rose at {rises[:1]}, expected "
+                    f"{edges['request_low']} and {edges['request_high']} for the key at {taken} "
+                    f"and rst_ack low from edge {ack_low}")
+        mode_falls = [t // CLOCK_PERIOD_PS for t, _, new in
+                      cut.logs["cut_test_mode"].changes(edge_time(start_edge)) if not new]
+        self.expect(mode_falls and rises and mode_falls[0] > rises[0],
+                    f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
+        self.check_whole_chip_domains(label, start_edge, current_cycle())
+
+        # Compare the results with the model
+        record = result.records[0]
+        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
+        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
+        self.expect(low | high << 32 == record.last_signature,
+                    f"{label}: LAST_SIG {low | high << 32:#x}, model {record.last_signature:#x}")
+        expected = result.sticky | regs.STICKY_HANDSHAKE_TIMEOUT
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky == expected, f"{label}: STICKY {sticky:#x}, expected {expected:#x}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        self.progress(f"{label}: retry taken at edge {taken}, second key at edge "
+                      f"{again.complete_edge - 1}, rst_req low for "
+                      f"{rises[0] - falls[0] if rises and falls else '-'} cycles, signature "
+                      f"{record.last_signature:#x}")
+
+    async def held_answer(self, first_edge, cycles):
+        """Drive rst_ack high from the cycle that ends at first_edge for cycles cycles.
+        Returns the first edge that samples it low again."""
+        dut = cocotb.top
+        await wait_until(edge_time(first_edge - 1) + HALF_PERIOD_PS)
+        dut.rst_ack.value = 1
+        await wait_cycles(cycles)
+        dut.rst_ack.value = 0
+        return port_edge(now())
 
 
 @pyuvm.test(timeout_time=SIM_TIMEOUT_MS, timeout_unit="ms")

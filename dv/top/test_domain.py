@@ -16,7 +16,7 @@ GROUPS = {
     "reference_points": ("reference_cut", ["DomainPointsTest"]),
     "eight_domains": ("eight_domains", ["DomainPeriodTest"]),
     "small_runs": ("small", ["DomainRunTest"]),
-    "small_retry": ("small", ["HandshakeRetryTest", "ChipRetryTest"]),
+    "small_retry": ("small", ["HandshakeRetryTest", "ChipRetryTest", "ChipHeldAnswerRetryTest"]),
     "small_abort": ("small", ["DomainAbortTest"]),
     "small_cold_reset": ("small", ["DomainColdResetTest"]),
     "small_tap": ("small", ["DomainTapResetTest"]),
