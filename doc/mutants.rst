@@ -763,7 +763,7 @@ tests' fixed seed.
      - ``bdf_shift_ctrl``
      - control
      - ``dv/units/occ/test_bdf_occ.py::test_bdf_occ[1-2]``
-     - killed, assertion ``topup_events_only_in_topup``
+     - killed, assertion ``chan_strobe_after_raw_slice``
    * - M13
      - ``bdf_regfile``
      - control

@@ -240,7 +240,7 @@ of which beats the headline by more than the sampling margin.
      - Measured by
    * - Worst setup slack of clk at 64 MHz, slow corner, before placement, large / small build
      - no negative slack
-     - +2.04 ns / +2.04 ns (``mbist_chain_so`` into the block), register to register +5.68 ns / +6.12 ns
+     - +2.04 ns / +2.04 ns (``mbist_chain_so`` into the block), register to register +5.75 ns / +5.98 ns
      - ``make synth``
    * - Worst setup (slow) / hold (fast) slack of the CUT scan ports against the gated domain clocks (``cut_clk`` path groups), large build, before placement
      - no negative slack
@@ -252,7 +252,7 @@ of which beats the headline by more than the sampling margin.
      - ``make synth SYNTH_BUILD=small``
    * - Standard cells after synthesis, large / small build
      - none
-     - 201,292 (and one SRAM macro) / 91,665, of which 110,942 / 48,261 are buffers
+     - 200,824 (and one SRAM macro) / 91,342, of which 110,676 / 47,804 are buffers
      - ``make synth``
    * - Stream ports before placement, both builds, worst setup (slow) / hold (fast) slack of the ``ssn_clk`` group (``ssn_data_in`` setup, ``ssn_data_out`` hold)
      - no negative slack
@@ -260,28 +260,28 @@ of which beats the headline by more than the sampling margin.
      - ``make synth``
    * - Crossings between ``clk`` and ``ssn_clk`` (Gray-coded pointers, emptying handshake, node enable and status), worst slack against their 15.625 ns maximum delay, large / small build
      - no negative slack
-     - +14.67 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.74 ns / 0.23 to 0.25 ns
+     - +14.79 ns / +15.17 ns over 28 bits, arrivals 0.23 to 0.62 ns / 0.23 to 0.25 ns
      - ``make synth``
    * - Run-of-one-domain ports before placement, large / small build, worst setup (slow) / hold (fast) slack: ``cut_iso`` (single cycle, 9.6 ns output delay), ``cut_domain_test``, ``rst_domains``
      - no negative slack
-     - ``cut_iso`` +5.77 / +0.11 ns and +5.79 / +0.10 ns, ``cut_domain_test`` +10.80 / +12.34 ns and +10.86 / +12.23 ns, ``rst_domains`` +10.51 / +0.14 ns and +10.41 / +0.22 ns
+     - ``cut_iso`` +5.77 / +0.11 ns and +5.79 / +0.10 ns, ``cut_domain_test`` +10.80 / +12.34 ns and +10.86 / +12.23 ns, ``rst_domains`` +10.51 / +0.18 ns and +10.47 / +0.20 ns
      - ``make synth``
    * - Temperature code bus ``mon_temp_code`` under its one-period maximum delay to the capture register, worst slack at the slow / fast corner, large / small build, with ``mon_temp_toggle`` and ``mon_vdd_warn`` untimed into their synchronizers
      - no negative slack
-     - +15.11 / +15.41 ns and +15.10 / +15.42 ns over 10 bits, both synchronized inputs untimed and each into its own synchronizer alone
+     - +15.12 / +15.42 ns and +15.10 / +15.42 ns over 10 bits, both synchronized inputs untimed and each into its own synchronizer alone
      - ``make synth``
    * - Timing with one memory and one test point of each kind, whose ports are scalar, worst ``clk`` setup slack, slow corner
      - no negative slack
-     - +2.04 ns, register to register +5.73 ns, 81,734 cells
+     - +2.04 ns, register to register +6.00 ns, 82,140 cells
      - ``make synth SYNTH_BUILD=small SYNTH_PARAMS="NUM_MEMS=1 NUM_TP_CTRL=1 NUM_TP_OBS=1"``
    * - Collar at its largest configuration (16 address bits, 128 data bits, ``COL_MUX`` 8, read latency 2, 4 spare rows, 2 spare columns), worst setup (slow) / hold (fast) slack before placement
      - no negative slack
      - +0.14 ns / -1.48 ns (hold, bus inputs against a collar clock 2.0 ns late, which the layout must repair), register to register +4.47 ns, 71,636 cells
      - ``make synth-collar``
 
-The ``make synth`` rows of this table were measured again with the shift throttle unit
-but before its use in the shift controller and the sequencer was merged, and will
-change with that logic.
+Every row of this table except those of the collar was measured on the RTL of commit
+8afd53b, which is the RTL of the present tree (later commits change only bound checkers,
+tests and documents).
 
 .. list-table:: Layout and gate level
    :header-rows: 1
@@ -293,11 +293,11 @@ change with that logic.
      - Measured by
    * - Small build with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations
      - 0
-     - 51,457 cells on a 1,725 x 1,725 um die, 51,064 signal nets routed and none unrouted, 0 router and 0 antenna violations, 107 min on six threads
+     - 54,498 cells on a 1,762 x 1,762 um die, 54,057 signal nets routed and none unrouted, 0 router and 0 antenna violations, 62 min on six threads
      - ``make pnr``
    * - Small build after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked
      - no negative slack
-     - +1.17 ns / +0.19 ns, 254 ports checked, stream crossings at least +14.28 ns against their maximum delay, ``cut_iso`` +4.13 / +0.86 ns
+     - +0.46 ns / +0.19 ns, 254 ports checked, stream crossings at least +14.24 ns against their maximum delay, ``cut_iso`` +3.91 / +0.95 ns, ``mon_temp_code`` +14.44 ns against its maximum delay
      - ``make pnr``
    * - Large build at reduced sizes (16 chains of 1,024 cells, one session, one seed, two test points of each kind, two memories, golden RAM macro) with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations
      - 0
@@ -637,11 +637,9 @@ Missed targets and coverage
 * The one line that ``make coverage`` misses is the default of the write case in
   ``bdf_regfile_throttle``, reached by a write to a read-only word of the throttle
   window, which no test makes.
-* Two of the four branches that ``make coverage`` misses came with the run of one domain.
-  One is the settle count of the entry, which never counts down because
-  ``ISO_SETTLE_CYCLES`` is 2. The other is a retry whose synchronized ``rst_ack`` is
-  still high when the request falls, which no test produces. The other two were missed
-  before the run of one domain was added.
+* One of the branches that ``make coverage`` misses came with the run of one domain: the
+  settle count of the entry, which never counts down because ``ISO_SETTLE_CYCLES`` is 2.
+  The others were missed before the run of one domain was added.
 * ``.ci/run`` aims at half an hour on eight idle cores and took 55 min 53 s on an idle
   eight-core machine, on the tree before the last regress groups were moved, which
   misses the aim. On two cores it took 87 min 35 s on the tree before shift throttling,

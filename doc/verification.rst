@@ -923,6 +923,8 @@ the handshake retry through the bridge, the aborts in the check and the entry, t
      - Checks
    * - ``BridgeRetryTest``
      - a run of ``D`` started over APB whose reset controller withholds ``rst_ack`` through two handshake timeouts, each with ``D`` stopped and isolated and ``STATUS`` in state 7 and each followed by the ABORT key through the bridge as the retry, taken between Update-DR and the end of the access. An ABORT through the bridge before the first timeout and one over APB before the second, in the wait that the first retry restarts, are ignored. The exit of ``D`` and the fourth invariant are checked up to idle
+   * - ``ChipHeldAnswerRetryTest``
+     - a whole-chip retry taken at the edge at which ``rst_ack`` rises, with ``rst_ack`` then held high for two handshake timeouts and a second ABORT key in that wait, which is ignored: the ``rst_req`` edges against the model's retry edges, ``cut_test_mode``, the domain outputs, the signature and ``STICKY``
    * - ``EntryAbortTest``
      - the ABORT key taken at each edge from the first that a second APB write reaches after START to the scan-on step, each run ending in its check with the chip untouched up to ``E`` - 3 and leaving after its entry through the exit of ``D`` from ``E`` - 2 on, then ``cut_iso``, ``cut_domain_test``, ``rst_domains``, ``rst_req`` and every domain clock checked and the twin compared, and ``rst_n`` in the check and after each entry step
    * - ``EntryTapResetTest``
@@ -1426,8 +1428,6 @@ missed. Each is counted and not excluded.
   the cycle after the start.
 - The settle count of the entry of a run of one domain (``rtl/bdf_seq.v``) never counts
   down, because ``ISO_SETTLE_CYCLES`` is 2.
-- A handshake retry whose synchronized ``rst_ack`` is still high when the request falls
-  (``rtl/bdf_seq.v``) is produced by no test.
 
 The counters cost CPU time. Run from empty build folders with ``BDF_COVERAGE=0`` and
 ``1``, the unit benches took 409 s and 522 s of CPU time (28% more), the TAP tests 165 s
