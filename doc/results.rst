@@ -664,6 +664,10 @@ Shift throttling
   leaves the monitor inputs of both dies unconnected.
 * ``ThrottleTwinTest`` checks the added cycles of its held run only by a lower bound and
   ``THR_RUN``, because it has no exact-cycle schedule.
+* The throttle model has no level of ``mon_vdd_warn`` at the release of ``rst_n``, so a
+  warning held high through the reset is tested in the unit bench only.
+* Code 31 with more than one session in the run, which names session ``SESSIONS`` - 1,
+  is not tested at the top level.
 * The exact-cycle tests take the ABORT key and the timeout as pending at one of two
   edges, because the edge that accepts START or the key is not observed at the ports.
   The test takes the edge whose schedule gives the observed stop.
@@ -671,10 +675,8 @@ Shift throttling
 Layout and timing
 -----------------
 
-* The layout figures (``make pnr``) and the gate-level simulation (``make gate``) are
-  those of the RTL before shift throttling, and neither has been run on the present RTL.
-  ``make synth`` of both builds has been run on it (small build 91,665 cells, large
-  build 201,292 cells and the macro, +2.038 ns setup slack of ``clk`` in both).
+* The small build's worst routed setup slack is +0.46 ns at the slow corner, from
+  ``PADDR`` into the session registers (``make pnr``), which leaves little margin.
 * The large build goes through the layout only at reduced sizes (16 of its 512 chains,
   one session, one seed, two test points of each kind and two memories, with the 64-bit
   ring and MISR, 16 channels, 8 domains, 1024-cell chains, the golden RAM macro,
@@ -704,8 +706,8 @@ Layout and timing
   routing on the small and reduced large builds, and before placement only on the whole
   large build.
 * The constraints of the monitor inputs (the maximum delay of ``mon_temp_code`` and the
-  false paths of ``mon_temp_toggle`` and ``mon_vdd_warn``) are timed only before
-  placement. No layout has been run with them.
+  false paths of ``mon_temp_toggle`` and ``mon_vdd_warn``) are timed after routing on the
+  small and reduced large builds, and before placement only on the whole large build.
 * Equivalence of the synthesized netlist with the RTL has not been checked.
 
 Formal proofs and mutants
@@ -746,6 +748,17 @@ Bridge, aborts and resets
 * No test takes an ABORT key at the edge after the START edge, which only a bridge key
   meeting an APB START in the same cycle can reach. A second APB write is taken two
   edges after START at the earliest, and a TAP reset acts no sooner.
+* ``BridgeBothResetsTest`` reaches a bridge access that the register file has taken before
+  both resets fall only because the register file takes it at the fourth ``clk`` edge
+  after the request. The ports cannot show that the access was taken before the reset,
+  so a slower bridge would let the test pass without reaching that case.
+* No test checks the edge at which the register file takes a write through the bridge
+  (Test access), or a START performed while the TAP reset level is already high, which
+  the specification aborts in its check with abort source 2.
+* The bound checkers (``rtl/sva``) are compiled only in the simulation builds. ``make lint``
+  reads the shipped file lists, which leave them out.
+* The cover point ``cover_exit_reset`` records the exit handshake one ``clk`` edge late,
+  so a reset in the first cycle of the handshake is not counted toward it.
 
 Logic BIST and diagnostic re-run
 --------------------------------
@@ -833,6 +846,15 @@ Streaming scan
 * The two-die stream testbench (``dv/top/bdf_tb_stream.v``) repeats the parameter and
   port connections of its two die instances, because the Python environment drives each
   die through ports of its own.
+* ``StreamLongPauseTest`` holds tester words back for up to 511 cycles on the small build
+  only. No stream build with one chain of two cells runs in ``make test``. The saturation
+  of the 32-bit pattern period count of the shift checker and of the raw unload count of
+  the bypass checker needs a wait of 2^32 cycles and rests on reading the checkers.
+* The specification does not give the delay from the ``ssn_clk`` edge that writes a word
+  into the receive FIFO to the first ``clk`` edge that can take it, so the stream tests
+  accept a moved edge from one cycle early to five cycles late after a held word.
+  ``STREAM_RX_COUNT`` and ``STREAM_TX_COUNT`` are 24 bits wide, and the specification
+  does not say whether they wrap or saturate.
 
 Runs of one domain
 ------------------
