@@ -683,6 +683,20 @@ class DomainBase(BdfTest):
         for message in report.errors:
             self.fail(f"{label}: {message}")
 
+    async def check_retried_result(self, result, label):
+        """Compare the signature and STICKY of a whole-chip run that timed out in its
+        handshake with the model, clear STICKY and return the model's record."""
+        record = result.records[0]
+        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
+        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
+        self.expect(low | high << 32 == record.last_signature,
+                    f"{label}: LAST_SIG {low | high << 32:#x}, model {record.last_signature:#x}")
+        expected = result.sticky | regs.STICKY_HANDSHAKE_TIMEOUT
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky == expected, f"{label}: STICKY {sticky:#x}, expected {expected:#x}")
+        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        return record
+
     def prepare_whole_chip(self):
         self.fixed_seeds = self.random_seeds()
         self.fixed_points = [(self.tp_value("NUM_TP_CTRL"), self.tp_value("NUM_TP_OBS"))
@@ -924,16 +938,7 @@ class ChipRetryTest(DomainBase):
                     f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
         self.check_whole_chip_domains(label, start_edge, current_cycle())
 
-        # Compare the results with the model
-        record = result.records[0]
-        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
-        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
-        self.expect(low | high << 32 == record.last_signature,
-                    f"{label}: LAST_SIG {low | high << 32:#x}, model {record.last_signature:#x}")
-        expected = result.sticky | regs.STICKY_HANDSHAKE_TIMEOUT
-        sticky = await self.regs.read(regs.STICKY)
-        self.expect(sticky == expected, f"{label}: STICKY {sticky:#x}, expected {expected:#x}")
-        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        record = await self.check_retried_result(result, label)
         self.progress(f"{label}: retry taken at edge {taken}, rst_req rose again at "
                       f"{rises[:1]}, signature {record.last_signature:#x}")
 
@@ -1004,16 +1009,7 @@ class ChipHeldAnswerRetryTest(DomainBase):
                     f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
         self.check_whole_chip_domains(label, start_edge, current_cycle())
 
-        # Compare the results with the model
-        record = result.records[0]
-        low = await self.regs.read(regs.result_address(0, regs.LAST_SIG_LO))
-        high = await self.regs.read(regs.result_address(0, regs.LAST_SIG_HI))
-        self.expect(low | high << 32 == record.last_signature,
-                    f"{label}: LAST_SIG {low | high << 32:#x}, model {record.last_signature:#x}")
-        expected = result.sticky | regs.STICKY_HANDSHAKE_TIMEOUT
-        sticky = await self.regs.read(regs.STICKY)
-        self.expect(sticky == expected, f"{label}: STICKY {sticky:#x}, expected {expected:#x}")
-        await self.regs.write(regs.STICKY, regs.STICKY_MASK)
+        record = await self.check_retried_result(result, label)
         self.progress(f"{label}: retry taken at edge {taken}, second key at edge "
                       f"{again.complete_edge - 1}, rst_req low for "
                       f"{rises[0] - falls[0] if rises and falls else '-'} cycles, signature "
