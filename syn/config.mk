@@ -74,6 +74,12 @@ export ROUTING_LAYER_ADJUSTMENT ?= 0.5
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The golden RAM macro's data inputs lost up to 0.29 ns of hold slack from global to
+# detailed routing, so the builds with the macro repair hold with a wider margin.
+ifneq ($(filter large reduced,$(BDF_BUILD)),)
+  export HOLD_SLACK_MARGIN = 0.35
+endif
+
 # Floorplan
 # The core ring needs 20 um between die and core and a core of at least 100 um.
 export CORE_MARGIN = 20

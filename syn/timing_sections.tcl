@@ -95,10 +95,19 @@ set monitor_syncs {
 }
 set monitor_capture u_throttle
 
-# Follow a net through buffers and inverters to the input pins it ends at
+# Tell the antenna diodes that the router adds, which load a net but capture nothing
+proc on_diode { pin } {
+  set cell [get_cells -quiet -of_objects $pin]
+  return [expr { [llength [get_pins -quiet -of_objects $cell -filter "direction == output"]] == 0 }]
+}
+
+# Follow a net through buffers and inverters to the input pins it ends at, past diodes
 proc load_ends { net } {
   set ends {}
   foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    if { [on_diode $load] } {
+      continue
+    }
     set cell [get_cells -quiet -of_objects $load]
     set lib_cell [get_lib_cells -quiet -of_objects $cell]
     if { $lib_cell ne "" && ([get_property $lib_cell is_buffer] \
@@ -114,10 +123,11 @@ proc load_ends { net } {
 }
 
 # Write the checks of the monitor inputs
-# Every code bit must have exactly one endpoint, a pin of the capturing unit, under the
-# maximum delay. Its worst slack comes with the largest required time, which tells the
-# one-period bound from a looser one. The toggle and the warning must have no timed path
-# and reach the first flop of their own synchronizer and nothing else.
+# Every code bit must have exactly one endpoint besides antenna diodes, a pin of the
+# capturing unit, under the maximum delay. Its worst slack comes with the largest
+# required time, which tells the one-period bound from a looser one. The toggle and the
+# warning must have no timed path and reach the first flop of their own synchronizer and
+# nothing else.
 proc write_monitor_ports { channel } {
   global monitor_syncs monitor_capture
   puts $channel "SECTION monitor_ports"
@@ -128,8 +138,14 @@ proc write_monitor_ports { channel } {
     set slacks {}
     set requireds {}
     foreach port $code_ports {
-      set paths [find_timing_paths -from $port -path_delay max -corner $corner \
-        -group_path_count 100 -endpoint_path_count 1 -unique_paths_to_endpoint]
+      set paths {}
+      foreach path_end [find_timing_paths -from $port -path_delay max -corner $corner \
+        -group_path_count 100 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+        set endpoint [get_property $path_end endpoint]
+        if { [get_property $endpoint is_port] || ![on_diode $endpoint] } {
+          lappend paths $path_end
+        }
+      }
       if { [llength $paths] == 0 } {
         continue
       }
