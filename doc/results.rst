@@ -111,7 +111,7 @@ of which beats the headline by more than the sampling margin.
      - ``make regress`` (``dv/top/test_rerun.py``)
    * - RTL line / branch coverage, every build merged
      - at least 90%
-     - 99.8% (574 of 575) / 99.5% (774 of 778), and 99.8% / 99.5% (770 of 774) for the small builds alone
+     - 99.8% (576 of 577) / 99.6% (777 of 780), and 99.8% / 99.6% (773 of 776) for the small builds alone
      - ``make coverage``
    * - Cover points of the test plan, memory BIST, streaming and the run of one domain included
      - every point hit
@@ -211,7 +211,7 @@ of which beats the headline by more than the sampling margin.
      - Measured by
    * - Formal proofs at small sizes
      - every proof passes
-     - 20 of 20
+     - 21 of 21
      - ``make formal``
    * - Bridge handshake back to idle from any flop values, both resets high, register file answering within 8 clk edges
      - no hang

@@ -1680,10 +1680,12 @@ and every later session repeats a window that the 72 cycles cover.
 Every proof must finish within its sby time limit, and ``dv/formal/run.py`` prints each
 proof's time beside its limit. A result that comes after the limit fails like a
 time-out, and a pass that takes more than a third of the limit is flagged in the
-summary. ``make formal FORMAL_JOBS=2`` ran all twenty proofs in 204 s with every result
-as expected, on an eight-core machine under a load average of 2 to 7 from other work.
-The times were these. A second run, while the load average rose to 13, took 214 s, and
-no proof took more than a third of its limit in either run.
+summary. ``make formal FORMAL_JOBS=2`` ran the twenty proofs other than ``thr_take`` in
+204 s with every result as expected, on an eight-core machine under a load average of 2
+to 7 from other work. The times were these, with that of ``thr_take`` from a run of its
+own. A second run, while the load average rose to 13, took 214 s, and no proof took more
+than a third of its limit in either run. In a ``.ci/run`` pinned to two cores all 21
+proofs took 230 s.
 
 .. list-table::
    :header-rows: 1

@@ -168,9 +168,9 @@ the known issues.
 | Launch-to-capture interval, every domain and DIV | one clk period | one clk period | `make test` |
 | Mean scan-cell toggle per shift cycle, hold 1/2 / 3/4 / 7/8 / 15/16 | at most 25% with fill on | 26.9% (missed) / 15.4% / 9.3% / 5.6% | `make toggle` |
 | Mean scan-cell toggle per clk cycle at throttle level 0 / 1 / 2 / 3 (held), hold 15/16, `GAP_1` 2, `GAP_2` 6 | none | 2.75% / 1.39% / 0.70% / 0.00% | `make toggle` |
-| RTL line / branch coverage, every build merged | at least 90% | 99.8% / 99.5% | `make coverage` |
+| RTL line / branch coverage, every build merged | at least 90% | 99.8% / 99.6% | `make coverage` |
 | Cover points of the test plan | every point hit | 184 of 184 | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 20 of 20 | `make formal` |
+| Formal proofs at small sizes | every proof passes | 21 of 21 | `make formal` |
 | Mutants, 70 drawn and one chosen | killed or proved equivalent, at most two waived | 58 drawn and the chosen row killed, 8 proved equivalent, 2 waived, M51 and M66 survived (missed) | `make mutants` |
 | Worst setup slack of clk at 64 MHz before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns | `make synth` |
 | Worst setup / hold slack after routing, small build / large build at reduced sizes | no negative slack | +1.17 / +0.19 ns and +1.68 / +0.19 ns | `make pnr`, `make pnr PNR_BUILD=reduced` |
