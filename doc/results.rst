@@ -301,11 +301,11 @@ tests and documents).
      - ``make pnr``
    * - Large build at reduced sizes (16 chains of 1,024 cells, one session, one seed, two test points of each kind, two memories, golden RAM macro) with memory BIST, streaming scan and the run of one domain routed whole, every net routed, router DRC and antenna violations
      - 0
-     - 38,313 cells (42,902 after synthesis, whose buffers the floorplan removes) and the macro on a 1,426 x 1,426 um die, 38,092 signal nets routed and none unrouted, 0 router and 0 antenna violations, 70 min on six threads
+     - 48,145 cells and the macro on a 1,455 x 1,455 um die (45,992 cells after synthesis, of which the floorplan removes 12,481 buffers, and 7,750 hold buffers added after the clock tree), 47,902 signal nets routed and none unrouted, 0 router and 0 antenna violations, 48 min on six threads
      - ``make pnr PNR_BUILD=reduced``
    * - Large build at reduced sizes after routing, worst setup (slow) / hold (fast) slack over every path group, with the minimum and maximum delay of every port checked
      - no negative slack
-     - +1.68 ns / +0.19 ns, 246 ports checked, golden RAM macro +10.24 / +0.24 ns, stream crossings at least +14.06 ns against their maximum delay, ``cut_iso`` +4.63 / +0.62 ns, ``rst_domains`` +9.25 / +0.71 ns
+     - +1.01 ns / +0.15 ns, 246 ports checked, golden RAM macro +10.19 / +0.15 ns, stream crossings at least +14.06 ns against their maximum delay, ``cut_iso`` +4.42 / +0.64 ns, ``rst_domains`` +8.57 / +0.74 ns, ``mon_temp_code`` +14.34 ns against its maximum delay
      - ``make pnr PNR_BUILD=reduced``
    * - Collar at 80 data bits (every other size at its maximum) routed whole, every net routed, router DRC and antenna violations
      - 0
@@ -323,6 +323,12 @@ tests and documents).
      - passes
      - passes, 2 runs of 32,768 unload bits
      - ``make gate``
+
+The small and reduced large layouts and ``make gate`` ran on the RTL of commit 8afd53b,
+which is the RTL of the present tree. The small layout ran from that commit, the
+reduced large layout from commit 02275df, whose flow configuration has the hold margin
+of the builds with the macro and whose port check passes over antenna diodes. The
+collar rows are of earlier runs, which were not repeated.
 
 Streaming scan setup and bandwidth
 ==================================
@@ -530,10 +536,10 @@ that ``make test`` writes, and every mutant row's test runs in ``make test``.
 Each build and simulation writes its wall-clock and CPU time to
 ``$BDF_BUILD_DIR/sim/times.log``. The times below come from clean clones run with an
 empty ``HOME`` and an empty compile cache on one eight-core machine. The two-core column
-is the present tree, with ``.ci/run`` pinned to cores 0 and 1 with ``taskset`` beside
-``make regress`` pinned to the other six cores. The eight-core column is ``.ci/run``
-alone on the idle machine, on the tree before the groups of the last four rows of the
-regress table moved to ``make regress``, and it has not been timed on the present tree.
+is the present tree, with ``.ci/run`` pinned to cores 0 and 1 with ``taskset`` while a
+layout ran on the other six cores. The eight-core column is ``.ci/run`` alone on the
+idle machine, on the tree before shift throttling, and it has not been timed on the
+present tree.
 
 .. list-table::
    :header-rows: 1
@@ -543,47 +549,32 @@ regress table moved to ``make regress``, and it has not been timed on the presen
      - What it runs
      - Two cores
      - Eight cores, idle
-   * - ``make lint``, ``make elab``
-     - Verilator ``-Wall`` and slang on both builds and the collar, and Yosys elaboration of both builds
-     - about 2 min with the creation of ``.venv``
-     - under 2 min with the creation of ``.venv``
+   * - ``make lint``, ``make elab``, ``make coverage``
+     - Verilator ``-Wall`` and slang on both builds and the collar, Yosys elaboration of both builds, and the line, branch and cover point report of the ``make test`` data (``dv/cover``)
+     - 73 s in all with the creation of ``.venv``
+     - under 3 min with the creation of ``.venv``
    * - ``make test``
-     - 742 model, table, fixture, unit and top-level tests with coverage counters
-     - 60 min 36 s
+     - model, table, fixture, unit and top-level tests with coverage counters
+     - 806 passed in 40 min 26 s
      - 34 min 58 s (764 tests)
-   * - ``make coverage``
-     - line, branch and cover point report of the ``make test`` data (``dv/cover``)
-     - under 1 min
-     - under 1 min
    * - ``make formal``
-     - 20 SymbiYosys proofs of ``dv/formal``
-     - about 6 min
-     - about 6 min
+     - the SymbiYosys proofs of ``dv/formal``
+     - 21 of 21 in 230 s
+     - about 6 min (20 proofs)
    * - ``make mutants``
-     - the 58 ``ci`` rows and the chosen row against their tests, and the eqy proofs of the 8 equivalent rows and 3 rows that must differ (see Mutation testing)
-     - 10 min 39 s for the rows and 8 min 28 s for the proofs
+     - the ``ci`` rows and the chosen row against their tests, and the eqy proofs of the equivalent rows and the rows that must differ (see Mutation testing)
+     - 59 of 59 killed in 9 min 39 s, 11 of 11 proofs as expected in 9 min 27 s
      - 4 min 57 s for the rows and 7 min 58 s for the proofs
    * - ``.ci/run``
      - all of the above
-     - 87 min 35 s
+     - 64 min 34 s, passed
      - 55 min 53 s
    * - ``make regress``
-     - every test of ``make test`` and the 32 regress tests
-     - 774 passed in 49 min 42 s on the six other cores
+     - every test of ``make test`` and the regress tests
+     - not run on the present tree
      - not run
 
-The table is of the tree before shift throttling. On the present tree, ``.ci/run`` was
-started from clean clones on the same machine, pinned with ``taskset`` to cores 2 to 7
-beside a second run pinned to cores 0 and 1. ``make test`` passed 793 tests in 15 min
-43 s on the six cores and in 38 min 1 s on the two. On the six cores ``make coverage``
-passed, ``make formal`` passed 20 of 20 proofs in 117 s and the 59 rows of ``make
-mutants`` were killed in 252 s, and the run ended after 29 min 9 s because the
-equivalence proof of M51 failed (see Known issues). The two-core run stopped at
-``make coverage`` on a cover point that the tree has since changed. Neither run is a
-whole passing run, so the present tree has no two-core or eight-core ``.ci/run`` figure
-yet.
-
-The two-core run's ``build`` folder reached 1.4 GB, and ``.venv`` takes 0.4 GB more.
+The two-core run's ``build`` folder reached 1.5 GB, and ``.venv`` takes 0.4 GB more.
 
 The C++ that Verilator writes is compiled through ``ccache`` whenever it is on
 ``PATH``. The cache is kept in ``$BDF_BUILD_DIR/ccache``, so it works with an empty
@@ -641,13 +632,11 @@ Missed targets and coverage
   settle count of the entry, which never counts down because ``ISO_SETTLE_CYCLES`` is 2.
   The others were missed before the run of one domain was added.
 * ``.ci/run`` aims at half an hour on eight idle cores and took 55 min 53 s on an idle
-  eight-core machine, on the tree before the last regress groups were moved, which
-  misses the aim. On two cores it took 87 min 35 s on the tree before shift throttling,
-  within the 90-minute limit with little margin. Neither has been timed whole on the
-  present tree (see `Test time and the regress tests`_). The
-  machine of both runs compiles about twice as slowly as the one of earlier timings
-  (1,215 s of CPU time for the ``wide`` build, where 640 s were measured before), and
-  ``make test`` is most of both runs. To fit two cores, the sweep builds but
+  eight-core machine, on the tree before shift throttling, which misses the aim. It has
+  not been timed on eight idle cores on the present tree. On two cores it took 64 min
+  34 s on the present tree, within the 90-minute limit (see
+  `Test time and the regress tests`_). ``make test`` is most of both runs. To fit two
+  cores, the sweep builds but
   ``two_cells``, the 8-lane and one-lane stream benches and a few repeated groups run in
   ``make regress`` only, as the regress table lists.
 
@@ -681,10 +670,13 @@ Layout and timing
   one session, one seed, two test points of each kind and two memories, with the 64-bit
   ring and MISR, 16 channels, 8 domains, 1024-cell chains, the golden RAM macro,
   ``MBIST_PIPE`` 2 and the stream ports), because the whole build has over 128,000
-  cells. The reduced build synthesizes to 42,902 cells, of them 11,802 buffers that the
-  floorplan removes, which leaves 38,313 after the layout. No sizes that keep those
-  features bring it under 40,000 cells with the buffers (40,870 at the smallest), so it
-  is laid out as it synthesizes.
+  cells. The reduced build synthesizes to 45,992 cells, of them 12,481 buffers that the
+  floorplan removes, so it is laid out as it synthesizes. Its hold repair then adds
+  7,750 buffers, which leaves 48,145 cells after the layout, above the 40,000 figure.
+* The builds with the golden RAM macro repair hold with a margin of 0.35 ns
+  (``syn/config.mk``), because at 0.2 ns the macro's data inputs ended at -0.086 ns of
+  hold at the slow corner after detailed routing. The wider margin costs 7,750 hold
+  buffers in the reduced build, against 463 at 0.2 ns.
 * The CUT scan port delays use an assumed CUT budget (clock tree up to 0.15 of a clk
   period, scan cell hold 0.05, routing and setup 0.30), which the CUT's owner must
   confirm. The whole large build is timed against them only before placement
