@@ -538,8 +538,7 @@ Each build and simulation writes its wall-clock and CPU time to
 empty ``HOME`` and an empty compile cache on one eight-core machine. The two-core column
 is the present tree, with ``.ci/run`` pinned to cores 0 and 1 with ``taskset`` while a
 layout ran on the other six cores. The eight-core column is ``.ci/run`` alone on the
-idle machine, on the tree before shift throttling, and it has not been timed on the
-present tree.
+idle machine, on the present tree.
 
 .. list-table::
    :header-rows: 1
@@ -552,23 +551,23 @@ present tree.
    * - ``make lint``, ``make elab``, ``make coverage``
      - Verilator ``-Wall`` and slang on both builds and the collar, Yosys elaboration of both builds, and the line, branch and cover point report of the ``make test`` data (``dv/cover``)
      - 73 s in all with the creation of ``.venv``
-     - under 3 min with the creation of ``.venv``
+     - 80 s in all with the creation of ``.venv``
    * - ``make test``
      - model, table, fixture, unit and top-level tests with coverage counters
      - 806 passed in 40 min 26 s
-     - 34 min 58 s (764 tests)
+     - 806 passed in 15 min 25 s
    * - ``make formal``
      - the SymbiYosys proofs of ``dv/formal``
      - 21 of 21 in 230 s
-     - about 6 min (20 proofs)
+     - 21 of 21 in 91 s
    * - ``make mutants``
      - the ``ci`` rows and the chosen row against their tests, and the eqy proofs of the equivalent rows and the rows that must differ (see Mutation testing)
      - 59 of 59 killed in 9 min 39 s, 11 of 11 proofs as expected in 9 min 27 s
-     - 4 min 57 s for the rows and 7 min 58 s for the proofs
+     - 59 of 59 killed in 3 min 36 s, 11 of 11 proofs as expected in 8 min 49 s
    * - ``.ci/run``
      - all of the above
      - 64 min 34 s, passed
-     - 55 min 53 s
+     - 30 min 41 s, passed
    * - ``make regress``
      - every test of ``make test`` and the regress tests
      - not run on the present tree
@@ -631,14 +630,13 @@ Missed targets and coverage
 * One of the branches that ``make coverage`` misses came with the run of one domain: the
   settle count of the entry, which never counts down because ``ISO_SETTLE_CYCLES`` is 2.
   The others were missed before the run of one domain was added.
-* ``.ci/run`` aims at half an hour on eight idle cores and took 55 min 53 s on an idle
-  eight-core machine, on the tree before shift throttling, which misses the aim. It has
-  not been timed on eight idle cores on the present tree. On two cores it took 64 min
-  34 s on the present tree, within the 90-minute limit (see
-  `Test time and the regress tests`_). ``make test`` is most of both runs. To fit two
-  cores, the sweep builds but
-  ``two_cells``, the 8-lane and one-lane stream benches and a few repeated groups run in
-  ``make regress`` only, as the regress table lists.
+* ``.ci/run`` aims at half an hour on eight idle cores and took 30 min 41 s on the
+  present tree, which misses the aim by 41 s. After ``make test`` (15 min 25 s), the
+  largest part is the eqy proofs of the mutant rows (8 min 49 s). On two cores it took
+  64 min 34 s, within the 90-minute limit (see `Test time and the regress tests`_). To
+  fit two cores, the sweep builds but ``two_cells``, the 8-lane and one-lane stream
+  benches and a few repeated groups run in ``make regress`` only, as the regress table
+  lists.
 
 Shift throttling
 ----------------

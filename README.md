@@ -174,4 +174,4 @@ the known issues.
 | Mutants, 70 drawn and one chosen | killed or proved equivalent, at most two waived | 58 drawn and the chosen row killed, 8 proved equivalent, 2 waived, M51 and M66 survived (missed) | `make mutants` |
 | Worst setup slack of clk at 64 MHz before placement, large / small build | no negative slack | +2.04 ns / +2.04 ns | `make synth` |
 | Worst setup / hold slack after routing, small build / large build at reduced sizes, RTL of commit 8afd53b | no negative slack | +0.46 / +0.19 ns and +1.01 / +0.15 ns | `make pnr`, `make pnr PNR_BUILD=reduced` |
-| `.ci/run` on eight idle cores / two cores | half an hour / 90 minutes | 55 min 53 s on the tree before shift throttling (missed), not timed on the present tree / 64 min 34 s | `.ci/run` |
+| `.ci/run` on eight idle cores / two cores | half an hour / 90 minutes | 30 min 41 s (missed) / 64 min 34 s | `.ci/run` |
