@@ -683,6 +683,51 @@ class DomainBase(BdfTest):
         for message in report.errors:
             self.fail(f"{label}: {message}")
 
+    def retry_run(self, label):
+        """A whole-chip run of one short session that raises the handshake timeout
+        interrupt, padded to every session, with the model's result."""
+        self.prepare_whole_chip()
+        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
+        sessions = self.padded([self.session(patterns=2, **fields)])
+        run = Globals(sessions=1, seeds=self.fixed_seeds, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT,
+                      static_mask=self.static_mask())
+        self.with_goldens(run, sessions)
+        result = self.model.run(run, sessions, self.cut_model)
+        self.expect(not result.error_code, f"{label}: the model refuses the run")
+        return run, sessions, result
+
+    async def withheld_past_timeout(self, run, sessions, label):
+        """Start the run with rst_ack withheld and wait past the handshake timeout of its
+        request. Returns the START edge and the edge at which rst_req rose."""
+        cut = self.env.cut
+        self.env.reset_controller.withhold()
+        await self.program(run, sessions)
+        start_edge = await self.start()
+        request = await cut.wait_for("rst_req", lambda value: value == 1,
+                                     self.run_cycles(run, sessions))
+        self.progress(f"{label}: started at edge {start_edge}, rst_req high at edge {request}")
+        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
+        sticky = await self.regs.read(regs.STICKY)
+        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
+                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        return start_edge, request
+
+    def request_edges(self, request):
+        """Edges at which rst_req fell and rose after the edge that raised it."""
+        changes = self.env.cut.logs["rst_req"].changes(edge_time(request + 1))
+        falls = [t // CLOCK_PERIOD_PS for t, _, new in changes if not new]
+        rises = [t // CLOCK_PERIOD_PS for t, _, new in changes if new]
+        return falls, rises
+
+    def check_retried_exit(self, label, start_edge, rises):
+        """Test mode stays up until the retried request, and the domains follow the run."""
+        mode_falls = [t // CLOCK_PERIOD_PS for t, _, new in
+                      self.env.cut.logs["cut_test_mode"].changes(edge_time(start_edge))
+                      if not new]
+        self.expect(mode_falls and rises and mode_falls[0] > rises[0],
+                    f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
+        self.check_whole_chip_domains(label, start_edge, current_cycle())
+
     async def check_retried_result(self, result, label):
         """Compare the signature and STICKY of a whole-chip run that timed out in its
         handshake with the model, clear STICKY and return the model's record."""
@@ -891,28 +936,10 @@ class ChipRetryTest(DomainBase):
         responder = self.env.reset_controller
         cut = self.env.cut
         label = "retry in a whole-chip run"
-        self.prepare_whole_chip()
-        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
-        sessions = [self.session(patterns=2, **fields)]
-        run = Globals(sessions=1, seeds=self.fixed_seeds, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT,
-                      static_mask=self.static_mask())
-        self.with_goldens(run, self.padded(sessions))
-        result = self.model.run(run, self.padded(sessions), self.cut_model)
-        self.expect(not result.error_code, f"{label}: the model refuses the run")
+        run, sessions, result = self.retry_run(label)
 
-        # Withhold rst_ack and wait for the request
-        responder.withhold()
-        await self.program(run, self.padded(sessions))
-        start_edge = await self.start()
-        request = await cut.wait_for("rst_req", lambda value: value == 1,
-                                     self.run_cycles(run, self.padded(sessions)))
-        self.progress(f"{label}: started at edge {start_edge}, rst_req high at edge {request}")
-
-        # Wait for the timeout and check that the chip stays in test
-        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
-        sticky = await self.regs.read(regs.STICKY)
-        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
-                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        # Withhold rst_ack past the handshake timeout and check that the chip stays in test
+        start_edge, request = await self.withheld_past_timeout(run, sessions, label)
         self.expect(cut["cut_test_mode"].value == 1 and cut["rst_req"].value == 1,
                     f"{label}: test mode or rst_req dropped without rst_ack")
 
@@ -925,18 +952,12 @@ class ChipRetryTest(DomainBase):
         self.env.scoreboard.mode = "idle"
 
         # Expect rst_req low at K + 1 and high again before the release
-        changes = cut.logs["rst_req"].changes(edge_time(request + 1))
-        falls = [t // CLOCK_PERIOD_PS for t, _, new in changes if not new]
-        rises = [t // CLOCK_PERIOD_PS for t, _, new in changes if new]
+        falls, rises = self.request_edges(request)
         self.expect(falls and falls[0] == taken + 1,
                     f"{label}: rst_req fell at {falls[:1]}, retry taken at edge {taken}")
         self.expect(rises and falls and falls[0] < rises[0] < falls[-1],
                     f"{label}: rst_req rises {rises[:2]} and falls {falls[:2]} after the retry")
-        mode_falls = [t // CLOCK_PERIOD_PS for t, _, new in
-                      cut.logs["cut_test_mode"].changes(edge_time(start_edge)) if not new]
-        self.expect(mode_falls and rises and mode_falls[0] > rises[0],
-                    f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
-        self.check_whole_chip_domains(label, start_edge, current_cycle())
+        self.check_retried_exit(label, start_edge, rises)
 
         record = await self.check_retried_result(result, label)
         self.progress(f"{label}: retry taken at edge {taken}, rst_req rose again at "
@@ -955,28 +976,12 @@ class ChipHeldAnswerRetryTest(DomainBase):
 
     async def scenario(self):
         responder = self.env.reset_controller
-        cut = self.env.cut
         label = "retry with the old answer held"
-        self.prepare_whole_chip()
-        fields = dict(REFERENCE_PROGRAM, domains=REFERENCE_DOMAINS) if self.build.ref_cut else {}
-        sessions = [self.session(patterns=2, **fields)]
-        run = Globals(sessions=1, seeds=self.fixed_seeds, irq_en=regs.STICKY_HANDSHAKE_TIMEOUT,
-                      static_mask=self.static_mask())
-        self.with_goldens(run, self.padded(sessions))
-        result = self.model.run(run, self.padded(sessions), self.cut_model)
-        self.expect(not result.error_code, f"{label}: the model refuses the run")
+        run, sessions, result = self.retry_run(label)
         held_cycles = 2 * (self.params["MAX_CHAIN_LEN"] * 8 + 127)
 
         # Withhold rst_ack past the handshake timeout
-        responder.withhold()
-        await self.program(run, self.padded(sessions))
-        start_edge = await self.start()
-        request = await cut.wait_for("rst_req", lambda value: value == 1,
-                                     self.run_cycles(run, self.padded(sessions)))
-        await wait_cycles(HANDSHAKE_LIMIT + 8 - (current_cycle() - request))
-        sticky = await self.regs.read(regs.STICKY)
-        self.expect(sticky & regs.STICKY_HANDSHAKE_TIMEOUT and not sticky & regs.STICKY_DONE,
-                    f"{label}: STICKY {sticky:#x} after the handshake timeout")
+        start_edge, request = await self.withheld_past_timeout(run, sessions, label)
 
         # Raise rst_ack in the cycle that ends at the edge that takes the key and hold it
         access_edges = await self.access_edges()
@@ -995,19 +1000,13 @@ class ChipHeldAnswerRetryTest(DomainBase):
 
         # rst_req low from K + 1 until the synchronized rst_ack is low
         edges = timeline.handshake_retry_edges(taken, ack_low)
-        changes = cut.logs["rst_req"].changes(edge_time(request + 1))
-        falls = [t // CLOCK_PERIOD_PS for t, _, new in changes if not new]
-        rises = [t // CLOCK_PERIOD_PS for t, _, new in changes if new]
+        falls, rises = self.request_edges(request)
         self.expect(falls[:1] == [edges["request_low"]] and
                     rises[:1] == [edges["request_high"]],
                     f"{label}: rst_req fell at {falls[:1]} and rose at {rises[:1]}, expected "
                     f"{edges['request_low']} and {edges['request_high']} for the key at {taken} "
                     f"and rst_ack low from edge {ack_low}")
-        mode_falls = [t // CLOCK_PERIOD_PS for t, _, new in
-                      cut.logs["cut_test_mode"].changes(edge_time(start_edge)) if not new]
-        self.expect(mode_falls and rises and mode_falls[0] > rises[0],
-                    f"{label}: cut_test_mode fell at {mode_falls[:1]}, before the new request")
-        self.check_whole_chip_domains(label, start_edge, current_cycle())
+        self.check_retried_exit(label, start_edge, rises)
 
         record = await self.check_retried_result(result, label)
         self.progress(f"{label}: retry taken at edge {taken}, second key at edge "
